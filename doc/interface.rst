@@ -1,0 +1,1308 @@
+Eder-QRS interface specification
+================================
+
+Eder-QRS is the digital back end of one qubit readout feedline. It takes a
+complex baseband ADC stream at 320 MS/s, four samples per 80 MHz cycle,
+demodulates up to eight tones, integrates each against a calibrated kernel,
+assigns one of three states and branches a timed feedback program on the
+results. The program issues pulse triggers, exchanges one result frame per shot
+with peer chips and sends one record per tone and shot over AXI4-Stream.
+
+This document is the specification. What it states at the ports and
+registers is what the testbench and the reference model check. Numbers named
+here as limits are the specification's limits.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Build parameters
+----------------
+
+The block is built with three parameters, given as Verilog defines that the
+package ``eqr_pkg`` reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Define
+     - Range
+     - Default
+     - Meaning
+   * - ``EQR_NUM_TONES``
+     - 1 to 8
+     - 8
+     - Tone lanes (NCO, integrator, discriminator)
+   * - ``EQR_MAX_WINDOW``
+     - 64, 128, 256, 512
+     - 256
+     - Longest window in cycles, and table depth
+   * - ``EQR_NUM_PEERS``
+     - 0 to 7
+     - 7
+     - Result link receive ports
+
+Derived widths: ``KIDX_W = log2(MAX_WINDOW)`` and
+``ACC_W = 48 + log2(MAX_WINDOW)``.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, at 80 MHz, and one active-low asynchronous
+reset, ``rst_n``. The reset is released synchronously to ``clk`` inside the
+block, two cycles after ``rst_n`` rises. There is one clock domain, so a reset
+always resets the whole block.
+
+While reset is asserted and during the two release cycles, ``pready`` and
+``m_axis_tvalid`` are low, ``trig_valid_o``, ``link_tx_valid_o`` and ``irq_o``
+are low, and ADC, timestamp and link inputs are ignored. Reset clears every
+control state, queue, register, counter and shadow or active calibration
+register to zero. RAM contents (program, kernel and threshold tables) are not
+cleared and must be reloaded. After reset the sequencer is halted, the next
+shot id is 0 and every peer port is disabled.
+
+An APB access that starts in the first cycle after the release completes
+normally.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 80 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``adc_valid_i``
+     - in
+     - 1
+     - All four lanes carry samples this cycle
+   * - ``adc_i_i``
+     - in
+     - 4 x 12
+     - In-phase samples, signed, lane j in bits ``[12j+11:12j]``
+   * - ``adc_q_i``
+     - in
+     - 4 x 12
+     - Quadrature samples, same layout
+   * - ``adc_ovr_i``
+     - in
+     - 4
+     - Overrange bit per lane
+   * - ``ts_i``
+     - in
+     - 48
+     - Global timestamp of this cycle
+   * - ``ts_sync_i``
+     - in
+     - 1
+     - The timestamp was loaded this cycle
+   * - ``trig_valid_o``
+     - out
+     - 1
+     - A trigger is issued this cycle
+   * - ``trig_channel_o``
+     - out
+     - 4
+     - Trigger channel
+   * - ``trig_waveform_o``
+     - out
+     - 8
+     - Waveform index
+   * - ``trig_offset_o``
+     - out
+     - 2
+     - Sample offset within the cycle, 0 to 3
+   * - ``link_tx_valid_o``
+     - out
+     - 1
+     - A result frame is sent this cycle
+   * - ``link_tx_data_o``
+     - out
+     - 16
+     - Result frame
+   * - ``link_rx_valid_i``
+     - in
+     - PEER_PORTS
+     - A frame arrives on peer port p
+   * - ``link_rx_data_i``
+     - in
+     - PEER_PORTS x 16
+     - Frame of peer port p in bits ``[16p+15:16p]``
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - AXI4-Stream valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - AXI4-Stream ready
+   * - ``m_axis_tdata``
+     - out
+     - 64
+     - AXI4-Stream data
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a record or capture chunk
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, active high, level
+
+``PEER_PORTS`` is ``NUM_PEERS``, or 1 when ``NUM_PEERS`` is 0. With no peers
+the one port is present and ignored.
+
+Every output is driven from a register. Inputs are sampled at the rising edge
+of ``clk``.
+
+Time and samples
+----------------
+
+The timestamp ``ts_i`` must advance by one every cycle. The ADC samples on the
+port in the cycle stamped T are samples ``n = 4T + j`` for lane j, so sample
+time is counted in quarter cycles. When ``adc_valid_i`` is low the four
+samples of that cycle are missing.
+
+A timebase jump is any cycle whose timestamp is not the previous cycle's plus
+one, with or without ``ts_sync_i``. The first cycle after reset sets the
+reference and is not a jump. ``ts_sync_i`` is informational: a load of the
+continuing value is not a jump. What a jump does is given under `Timebase
+jumps`_.
+
+Triggers
+--------
+
+A trigger scheduled for time t with sample offset o is on the trigger port,
+with ``trig_valid_o`` high for exactly one cycle, in the cycle whose ``ts_i`` is
+t. At most one trigger is issued per cycle. The waveform generator starts the
+pulse at sample ``4t + o``.
+
+Datapath arithmetic
+-------------------
+
+All arithmetic below is on integers and is exact unless a rounding is named.
+``rnd(x, s)`` is round half up of x / 2^s, computed as ``(x + 2^(s-1)) >> s``
+with an arithmetic shift, and ``rnd(x, 0) = x``. ``sat(x, w)`` clips x to the
+signed w-bit range.
+
+IQ correction
+^^^^^^^^^^^^^
+
+Each raw sample (I, Q) is corrected with the front calibration:
+
+.. code-block:: text
+
+   xi = I - dc_i
+   xq = Q - dc_q
+   I' = sat(rnd(m00 * xi + m01 * xq, 14), 14)
+   Q' = sat(rnd(m10 * xi + m11 * xq, 14), 14)
+
+The matrix entries are signed Q2.14, so identity is ``m00 = m11 = 16384``. A
+sample whose I' or Q' clips is treated as overrange. A missing sample
+(``adc_valid_i`` low) enters the mix as I' = Q' = 0.
+
+NCO
+^^^
+
+Each tone has a frequency word F and a phase offset P, both 32 bits. The phase
+of sample n is ``phi = (F * n + P) mod 2^32``. The phase is split into a
+quadrant ``q = phi[31:30]``, a table address ``a = phi[29:22]`` and a signed
+offset ``d = phi[21:0] - 2^21``.
+
+The quarter-wave table holds 256 entries at bin centres:
+
+.. code-block:: text
+
+   T[a] = round(32767 * sin(pi/2 * (a + 0.5) / 256)),  a = 0 .. 255
+
+with ordinary rounding to nearest. Its largest entry is 32766. Sine and
+cosine of the quadrant-zero angle are corrected to first order:
+
+.. code-block:: text
+
+   s0 = T[a]
+   c0 = T[255 - a]
+   e  = rnd(d * 51472, 13)               (2 pi d in units of 2^-32 turn)
+   s1 = sat(s0 + rnd(c0 * e, 32), 16) limited to +-32767
+   c1 = sat(c0 - rnd(s0 * e, 32), 16) limited to +-32767
+
+Both s1 and c1 are limited to the range -32767 to +32767. The quadrant then
+gives sine and cosine of phi:
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - sin
+     - cos
+   * - 0
+     - s1
+     - c1
+   * - 1
+     - c1
+     - -s1
+   * - 2
+     - -s1
+     - -c1
+   * - 3
+     - -c1
+     - s1
+
+The NCO has no state. Its phase is computed from the timestamp, so it stays
+coherent across syncs, bank swaps and windows.
+
+Mixing and window cycles
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each corrected sample x = I' + jQ' is mixed down with ``x * (cos phi - j sin
+phi)``:
+
+.. code-block:: text
+
+   re = I' * cos + Q' * sin
+   im = Q' * cos - I' * sin
+
+Window cycle k of a window whose first sample is n0 covers samples ``n0 + 4k``
+to ``n0 + 4k + 3``. Its demodulated value ``D_k`` is the exact sum of the four
+mixed samples of those sample times, for each tone. A window cycle may span
+two ADC cycles.
+
+Integration
+^^^^^^^^^^^
+
+Each tone has a kernel of MAX_WINDOW complex weights ``w_k`` (16-bit signed
+real and imaginary parts, Q1.15). The integrated sum after window cycle k is
+
+.. code-block:: text
+
+   S_k = sum over i = 0 .. k of w_i * D_i      (complex product, no conjugate)
+   Re(w D) = w.re * D.re - w.im * D.im
+   Im(w D) = w.re * D.im + w.im * D.re
+
+kept exactly at ``ACC_W`` bits per component, which cannot wrap at full scale
+over MAX_WINDOW cycles. The integrated IQ of a result is
+
+.. code-block:: text
+
+   IQ = rnd(S, ACC_W - 32)
+
+per component. It always fits 32 bits.
+
+Early decision
+^^^^^^^^^^^^^^
+
+Each kernel entry also holds a low threshold ``lo_k`` and a high threshold
+``hi_k``, 16-bit signed. With early decision enabled for the tone, at every
+window cycle k with ``k >= min_length - 1`` and ``k < L - 1``:
+
+* ``Re(S_k) >= hi_k * 2^thr_shift`` decides state 1,
+* otherwise ``Re(S_k) <= lo_k * 2^thr_shift`` decides state 0.
+
+The tone then stops integrating for this window, and its result is the early
+result of cycle k. At ``k = L - 1`` the window ends and the result is the full
+result whatever the thresholds say. ``min_length`` below 1 acts as 1.
+
+Discrimination
+^^^^^^^^^^^^^^
+
+A full result is discriminated. With the tone's calibration:
+
+.. code-block:: text
+
+   z   = sat(rnd(S, shift), 18)         per component, shift 0 .. 63
+   x   = z.re - centre_i,  y = z.im - centre_q
+   u   = sat(rnd(rot_re * x - rot_im * y, 14), 20)
+   v   = sat(rnd(rot_re * y + rot_im * x, 14), 20)
+   s01 = rnd(a01 * u + b01 * v, 15) + e01
+   s02 = rnd(a02 * u + b02 * v, 15) + e02
+   s12 = rnd(a12 * u + b12 * v, 15) + e12
+
+``rot`` is Q2.14 and the boundary normals ``a``, ``b`` are Q1.15, so that with
+unit normals ``s`` is the signed distance from the boundary in u units. The
+boundary ``s_ij`` is positive on the side of state j. The state is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - State
+     - Margin
+   * - ``s01 < 0`` and ``s02 < 0``
+     - 0
+     - ``min(|s01|, |s02|)``
+   * - ``s01 >= 0`` and ``s12 < 0``
+     - 1
+     - ``min(|s01|, |s12|)``
+   * - ``s02 >= 0`` and ``s12 >= 0``
+     - 2 (leakage)
+     - ``min(|s02|, |s12|)``
+   * - none of the above
+     - NONE
+     - 0
+
+The rows are tried in order. A margin below ``guard`` (including NONE) sets
+GUARD. The confidence code is 3 when the margin is at least ``conf_hi``, 2 when
+it is at least ``conf_lo``, 1 when it is at least ``guard`` and 0 otherwise.
+``u * u + v * v > radius2`` sets OUTLIER. Any clipping in z, u or v sets
+SATURATED.
+
+An early result is not discriminated. Its state is the one its threshold
+compare decided, its confidence code is 3, and it carries EARLY. The guard,
+radius and saturation tests are not applied. The IQ output is computed from the
+partial sum in the same way as a full result.
+
+The reference model computes z to s12 and the radius test in double precision
+from the same S. The state of the design must equal the model's on every
+result whose model margin is at least ``guard``.
+
+Readout windows
+---------------
+
+A window is armed by MEASURE with its readout trigger time T, sample offset o,
+length L (32 to MAX_WINDOW cycles), tone mask, shot id and capture bit. With
+the cable delay of D whole cycles and d samples, its first sample is
+
+.. code-block:: text
+
+   n0 = 4 (T + D) + o + d
+
+and its last sample is ``n0 + 4L - 1``. Window cycle k covers samples
+``n0 + 4k`` to ``n0 + 4k + 3``. Windows are queued (depth 4) and open at their
+exact first sample, back to back at full rate when one starts right after the
+other.
+
+Result flags
+^^^^^^^^^^^^
+
+Each result carries the following flags. Bits 0 to 9 are error flags: a result
+with any of them set is flagged. Bit 10 is not an error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Flag
+     - Set when
+   * - 0
+     - OVERRANGE
+     - an ADC overrange bit or a correction clip on any sample of the window
+       up to the result's last cycle
+   * - 1
+     - GAP
+     - ``adc_valid_i`` low for any sample of the window up to the result's last
+       cycle
+   * - 2
+     - TIMEBASE
+     - a timebase jump in any cycle from 8 cycles before the window's first
+       ADC cycle to the result's last cycle
+   * - 3
+     - SATURATED
+     - clipping in the discriminator
+   * - 4
+     - OUTLIER
+     - the radius test failed
+   * - 5
+     - GUARD
+     - the margin is below the guard, or the state is NONE
+   * - 6
+     - COLLISION
+     - null window, see below
+   * - 7
+     - ABORTED
+     - null window, see below
+   * - 8
+     - LOST
+     - a tone result was replaced before its WAIT, or a peer frame follows lost
+       frames or is newer than the one expected
+   * - 9
+     - LINK_CRC
+     - a peer frame follows a frame dropped for its CRC
+   * - 10
+     - EARLY
+     - early result
+
+The flags of an early result cover its samples up to its decision cycle only.
+
+Null windows
+^^^^^^^^^^^^
+
+A null window produces, for every enabled tone, one result and one record with
+zero IQ, state NONE, confidence 0, decision cycle 0 and its cause flag. It
+never opens on the feedline. A window becomes null when:
+
+* its first sample is at or before the last sample of the previous armed
+  window that was not itself null (COLLISION);
+* its readout trigger is discarded by an abort or a host stop before it leaves
+  (ABORTED);
+* a timebase jump happens while it is queued (TIMEBASE).
+
+The previous window's end is forgotten at a timebase jump, so the first window
+armed after a jump never collides with a window from before it.
+
+Timebase jumps
+^^^^^^^^^^^^^^
+
+At a timebase jump the block:
+
+* flags the open window, if any, TIMEBASE, and lets it run to its length;
+* retires every queued window as a TIMEBASE null window;
+* discards every queued trigger and, if the program is running, aborts it with
+  cause TIMEBASE;
+* empties every peer receive queue and makes the next frame of each enabled
+  port set its sequence base again;
+* counts one timebase error.
+
+Sequencer
+---------
+
+The sequencer executes a program of 64-bit instructions from a 1,024-entry
+program memory, at most one instruction per cycle. It runs ahead of time:
+triggers are scheduled for later cycles and wait in a time-sorted queue.
+
+State
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Use
+   * - ``r0`` to ``r7``
+     - 16 each
+     - General registers (shot ids, loop counts, expected sequence numbers)
+   * - ``c0`` to ``c3``
+     - 4 each
+     - Repeat counters
+   * - TREF
+     - 48
+     - Time reference
+   * - RTIME
+     - 48
+     - Timestamp of the cycle in which the last WAIT completed
+   * - BITS
+     - 8
+     - Excited bits: bit t set when tone t (or the peer) is in state 1
+   * - LEAK
+     - 8
+     - Leakage bits: bit t set when the state is 2
+   * - FLAGACC
+     - 1
+     - Flag accumulator
+   * - LAST
+     - 8 x 3
+     - State and flagged bit of each tone from its last completed WAIT
+   * - next shot id
+     - 16
+     - Id given to the next MEASURE
+
+START loads the program counter from START_PC and clears the general
+registers, repeat counters, BITS, LEAK, FLAGACC and LAST. TREF and RTIME are
+set to the current timestamp. The next shot id is kept across runs and can be
+written by the host while the sequencer is not running.
+
+Instruction encoding
+^^^^^^^^^^^^^^^^^^^^
+
+The opcode is in bits [63:59]. Fields not listed for an instruction must be
+zero and are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Used by
+   * - ``op``
+     - [63:59]
+     - all
+   * - ``base``
+     - [57:56]
+     - TRIG, MEASURE (0 TREF, 1 RTIME), SETREF (0 TREF, 1 RTIME, 2 now)
+   * - ``channel``
+     - [55:52]
+     - TRIG, MEASURE
+   * - ``waveform``
+     - [51:44]
+     - TRIG, MEASURE
+   * - ``offset``
+     - [43:42]
+     - TRIG, MEASURE
+   * - ``reg``
+     - [41:39]
+     - MEASURE (shot id destination), WAIT (shot id or expected sequence),
+       LOOP, SET
+   * - ``capture``
+     - [38]
+     - MEASURE
+   * - ``tones``
+     - [37:30]
+     - MEASURE, WAIT on tones
+   * - ``length``
+     - [29:20]
+     - MEASURE (32 to MAX_WINDOW)
+   * - ``t``
+     - [19:0]
+     - TRIG, MEASURE, SETREF, WAITUNTIL (time offset, unsigned); WAIT (timeout
+       in cycles)
+   * - ``target``
+     - [9:0]
+     - JUMP, LOOP
+   * - ``imm``
+     - [15:0]
+     - SET
+   * - ``code``
+     - [7:0]
+     - IRQ
+
+WAIT uses its own fields in addition:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``peer_mode``
+     - [58]
+     - 0 wait on tones, 1 wait on a peer
+   * - ``earliest``
+     - [57:46]
+     - peer mode: frame must arrive no earlier than TREF + earliest
+   * - ``peer``
+     - [44:42]
+     - peer mode: peer port index
+   * - ``reg``
+     - [41:39]
+     - register with the shot id (tones) or expected sequence number (peer)
+   * - ``tones``
+     - [37:30]
+     - tone mode: tone mask
+   * - ``timeout_target``
+     - [29:20]
+     - jump target of the timeout path
+   * - ``t``
+     - [19:0]
+     - timeout in cycles
+
+BRANCH:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``value``
+     - [55:48]
+     - compare value
+   * - ``mask``
+     - [47:40]
+     - bit mask
+   * - ``parity``
+     - [39]
+     - 1: taken when the parity of ``bits & mask`` equals ``value[0]``
+   * - ``leak``
+     - [38]
+     - 1: test LEAK instead of BITS
+   * - ``limit``
+     - [37:34]
+     - repeat limit N
+   * - ``counter``
+     - [33:32]
+     - repeat counter index
+   * - ``policy``
+     - [31:30]
+     - 0 DEFAULT, 1 ABORT, 2 REPEAT_THEN_DEFAULT, 3 REPEAT_THEN_ABORT
+   * - ``repeat_target``
+     - [29:20]
+     - jump target while repeating
+   * - ``policy_target``
+     - [19:10]
+     - jump target of the DEFAULT path
+   * - ``taken_target``
+     - [9:0]
+     - jump target when taken
+
+SEND: ``immediate`` [8], ``state`` [5:4] and ``flagged`` [6] when immediate,
+otherwise ``tone`` [2:0] selects the tone whose LAST state and flagged bit are
+sent.
+
+Opcodes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Effect
+   * - 0
+     - HALT
+     - Stop the program, raise the HALT interrupt status bit
+   * - 1
+     - TRIG
+     - Schedule a trigger at ``base + t``
+   * - 2
+     - MEASURE
+     - Schedule the readout trigger at ``base + t``, arm a window, write the
+       shot id to ``reg``
+   * - 3
+     - WAIT
+     - Wait for tone results or a peer frame, or time out
+   * - 4
+     - BRANCH
+     - Branch on BITS or LEAK, or apply the policy when FLAGACC is set
+   * - 5
+     - SEND
+     - Send a result frame on the link
+   * - 6
+     - SETREF
+     - ``TREF = base + t``
+   * - 7
+     - WAITUNTIL
+     - Stall until the current timestamp is at least ``TREF + t``
+   * - 8
+     - JUMP
+     - Jump to ``target``
+   * - 9
+     - LOOP
+     - ``reg = reg - 1``; jump to ``target`` when the new value is not zero
+   * - 10
+     - SET
+     - ``reg = imm``
+   * - 11
+     - IRQ
+     - Raise the SOFT interrupt status bit and store ``code``
+
+Any other opcode aborts with cause PROGRAM.
+
+Trigger scheduling
+^^^^^^^^^^^^^^^^^^
+
+A TRIG or MEASURE that executes in the cycle stamped ``now`` schedules its
+trigger for ``t_trig = base + t``. The trigger is accepted when
+``t_trig >= now + 2`` and no trigger already waiting has the same time.
+Otherwise nothing is scheduled or armed and the program aborts with cause
+LATE (time too early) or ORDER (time already taken). Accepted triggers wait in
+a 16-entry queue sorted by time and leave on their own cycle. When the queue is
+full, TRIG and MEASURE stall. A stalled TRIG or MEASURE aborts LATE as soon as
+its time can no longer be met.
+
+MEASURE also stalls while the window queue is full, while fewer record credits
+than enabled tones are free, or while eight shots are armed whose records have
+not all entered the record FIFO. When it executes, it schedules the readout
+trigger, arms the window with the next shot id, writes that id to ``reg``,
+reserves one record credit per enabled tone, prepares the result slot of each
+enabled tone and increments the next shot id (mod 2^16). A tone mask with a
+bit at or above NUM_TONES, an empty mask or a length outside 32 to MAX_WINDOW
+aborts with cause PROGRAM.
+
+The minimum offset of a TRIG from RTIME that can be met right after a WAIT and
+BRANCH is 3 cycles.
+
+Execution timing
+^^^^^^^^^^^^^^^^
+
+The timing of the program is exact, so that times based on ``now`` and RTIME
+can be predicted:
+
+* The first instruction executes 3 cycles after the cycle in which the write of
+  CTRL.START completes.
+* An instruction that does not stall or transfer control is followed by the
+  next one in the next cycle.
+* After JUMP, a taken LOOP, or a BRANCH that does not directly follow a WAIT
+  and leaves the sequential order, the next instruction executes 2 cycles
+  later.
+* A BRANCH that directly follows a WAIT executes in the WAIT's completion
+  cycle, and its successor executes in the next cycle, but no earlier than 5
+  cycles after the WAIT started.
+* A stalled TRIG, MEASURE or WAITUNTIL executes in the first cycle in which it
+  can, and the next instruction follows in the next cycle.
+
+Result slots and WAIT on tones
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each tone keeps its results in four slots indexed by the low two bits of the
+shot id. Each slot holds a 16-bit shot id, a valid bit, the state and the
+flags. MEASURE writes its shot id into the slot of every enabled tone and
+clears its valid bit. A result (real or null) is written, and sets valid, only
+when its full shot id equals the id held in its slot; otherwise the slot is
+left unchanged, and the record is still sent.
+
+A WAIT on tones names a register holding shot id s and a tone mask. In each
+cycle it checks, for every masked tone, the slot of s:
+
+* the slot holds s with valid set: the tone is ready;
+* the slot holds an id other than s: the tone is ready and LOST;
+* otherwise the tone is not ready.
+
+A result that arrives in a cycle is seen by a WAIT in that same cycle. When
+every masked tone is ready, the WAIT completes: BITS and LEAK are loaded from
+the masked tones' states (unmasked bits are cleared), FLAGACC is set when any
+masked tone is flagged or LOST, LAST is updated for the masked tones, and RTIME
+is set to the current timestamp. A mask with a bit at or above NUM_TONES
+aborts with cause PROGRAM.
+
+If the WAIT has not completed by the cycle ``t`` cycles after the cycle it
+started in, it takes the timeout path: BITS, LEAK and FLAGACC are left alone
+and the program continues at ``timeout_target``. The first instruction of the
+timeout path executes exactly ``t + 2`` cycles after the cycle in which the
+WAIT started, which is within the bound of ``t + 2`` cycles.
+When a result completes the WAIT in the same cycle as the timeout, the result
+wins.
+
+WAIT on a peer
+^^^^^^^^^^^^^^
+
+A WAIT on peer p names an expected 4-bit sequence number (the low bits of
+``reg``) and an earliest time TREF + ``earliest``. It looks at the oldest frame
+in that peer's receive queue:
+
+* a frame that arrived before the earliest time is dropped;
+* a frame whose sequence number is older than the expected one (1 to 7 behind,
+  modulo 16) is dropped;
+* a frame with the expected sequence number completes the WAIT, flagged LOST or
+  LINK_CRC if the link marked it;
+* a frame newer than expected (1 to 8 ahead) completes the WAIT flagged LOST
+  and is consumed.
+
+On completion BITS bit 0 is set for state 1 and LEAK bit 0 for state 2, and
+FLAGACC is set when the frame's flagged bit or a mark is set. Dropping and
+checking take one frame per cycle. A peer at or above NUM_PEERS, or a disabled
+peer, aborts with cause PROGRAM.
+
+BRANCH and policies
+^^^^^^^^^^^^^^^^^^^
+
+A BRANCH with FLAGACC clear is taken when ``(bits & mask) == (value & mask)``
+(or when the parity of ``bits & mask`` equals ``value[0]`` in parity mode),
+and then jumps to ``taken_target``; otherwise it falls through. It resets its
+repeat counter.
+
+With FLAGACC set the policy applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Policy
+     - Counter below limit
+     - Otherwise
+   * - DEFAULT
+     - jump to ``policy_target``, reset the counter
+     - same
+   * - ABORT
+     - abort with cause FLAGGED, reset the counter
+     - same
+   * - REPEAT_THEN_DEFAULT
+     - increment the counter, jump to ``repeat_target``
+     - reset the counter, jump to ``policy_target``
+   * - REPEAT_THEN_ABORT
+     - increment the counter, jump to ``repeat_target``
+     - reset the counter, abort with cause FLAGGED
+
+Every BRANCH clears BITS, LEAK and FLAGACC after it has used them.
+
+Abort and stop
+^^^^^^^^^^^^^^
+
+An abort stops the program, records the cause and the program counter, raises
+the ABORT interrupt status bit and discards every queued trigger. A trigger
+already in the output register still leaves. Every armed window whose readout
+trigger is discarded becomes an ABORTED null window. A host stop (CTRL.STOP)
+does the same without a cause and raises STOPPED. The abort causes are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Cause
+   * - 1
+     - LATE
+   * - 2
+     - ORDER
+   * - 3
+     - FLAGGED
+   * - 4
+     - TIMEBASE
+   * - 5
+     - PROGRAM
+
+Result link
+-----------
+
+A frame is 16 bits: sequence number [15:12], state [11:10], flagged [9],
+spare [8] (zero) and CRC-8 [7:0]. The CRC is computed over bits [15:8], MSB
+first, with polynomial 0x2F, initial value 0xFF and no final XOR.
+
+SEND puts its frame on ``link_tx_data_o`` with ``link_tx_valid_o`` high
+exactly 2 cycles after the cycle in which it executes. The first frame after
+reset has sequence number 0, and each frame after it the next number modulo
+16.
+
+Each enabled receive port checks every frame:
+
+* a bad CRC drops the frame, counts a CRC error and marks the next good frame
+  LINK_CRC;
+* the first good frame after reset, after the port is enabled or after a
+  timebase jump sets the sequence base and is not marked;
+* a good frame whose sequence number is not the last good one plus one counts
+  the missing frames (1 to 15) as lost and is marked LOSS;
+* a good frame enters the port's 8-deep receive queue with its arrival time,
+  the timestamp of the cycle it was on the port, and becomes visible to WAIT 2
+  cycles later;
+* when the queue is full the frame is dropped, a queue overflow is counted and
+  the next frame entering the queue is marked LOSS.
+
+Frames on a disabled port are ignored. Disabling a port empties its queue.
+
+Stream
+------
+
+The stream carries records and capture packets on 64-bit AXI4-Stream beats.
+A packet ends with ``m_axis_tlast``. ``m_axis_tvalid`` stays high and the beat
+stays unchanged until accepted.
+
+Records
+^^^^^^^
+
+Each armed window yields exactly one record per enabled tone, whether it ran,
+decided early or was null. Records leave in shot order, and in tone order
+within a shot. A record is two beats:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - [3:0]
+     - type, 1
+   * - 0
+     - [6:4]
+     - tone
+   * - 0
+     - [23:8]
+     - shot id
+   * - 0
+     - [25:24]
+     - state (0, 1, 2 leakage, 3 NONE)
+   * - 0
+     - [27:26]
+     - confidence code
+   * - 0
+     - [38:28]
+     - flags, bit 0 of the flag table at bit 28
+   * - 0
+     - [47:39]
+     - decision cycle: the window cycle of the result (L - 1 for a full
+       result, 0 for a null window)
+   * - 0
+     - [63:48]
+     - zero
+   * - 1
+     - [31:0]
+     - integrated I, signed
+   * - 1
+     - [63:32]
+     - integrated Q, signed
+
+The record FIFO holds 256 beats, and MEASURE reserves space for its records
+before it arms (see `Trigger scheduling`_), so a record is never dropped. A
+stalled sink stalls the program only through MEASURE.
+
+Capture
+^^^^^^^
+
+A MEASURE with the capture bit set asks for the raw samples of its window. The
+samples are taken before correction, realigned to window cycles (row k holds
+samples ``n0 + 4k`` to ``n0 + 4k + 3``) and stored in a one-window buffer of
+MAX_WINDOW rows. A capture packet is one header beat and up to 32 data beats
+(16 rows), with TLAST on its last data beat. A window's capture is sent as
+``ceil(L / 16)`` packets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - header
+     - [3:0]
+     - type, 2
+   * - header
+     - [7]
+     - last packet of the window
+   * - header
+     - [23:8]
+     - shot id
+   * - header
+     - [32:24]
+     - first row of the packet
+   * - header
+     - [38:33]
+     - number of data beats minus one
+   * - data
+     - [11:0], [23:12], [24], [25]
+     - first sample: I, Q, overrange, missing
+   * - data
+     - [43:32], [55:44], [56], [57]
+     - second sample: I, Q, overrange, missing
+
+Data beat 2r holds samples 0 and 1 of row r, beat 2r + 1 samples 2 and 3.
+Unused bits are zero, and a missing sample has zero I and Q.
+
+Records have priority over capture at packet boundaries. If the buffer still
+holds an earlier capture when a window with capture opens, the new window's
+capture is dropped whole and counted. Capture never delays a record beyond
+the packet in flight.
+
+Registers
+---------
+
+Registers are 32 bits at byte addresses. Every access completes with
+``pready`` high in its access phase, except reads of the program and table
+RAMs, which insert one wait state. Writes must have ``pstrb`` equal to 0xF.
+
+Global registers
+^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x45515253
+   * - 0x0004
+     - BUILD
+     - RO
+     - [3:0] NUM_TONES, [7:4] log2 MAX_WINDOW, [11:8] NUM_PEERS
+   * - 0x0008
+     - CTRL
+     - WO
+     - [0] START, [1] STOP, [2] SWAP; each bit written 1 acts once
+   * - 0x000C
+     - STATUS
+     - RO
+     - [1:0] sequencer state (0 halted, 1 running, 2 aborted, 3 stopped),
+       [2] swap pending, [3] datapath busy, [7:4] abort cause,
+       [17:8] program counter (abort PC when aborted)
+   * - 0x0010
+     - START_PC
+     - RW
+     - [9:0]
+   * - 0x0014
+     - NEXT_SHOT
+     - RW
+     - [15:0] id of the next MEASURE; writable only while not running
+   * - 0x0018
+     - IRQ_STATUS
+     - W1C
+     - [0] HALT, [1] ABORT, [2] SOFT, [3] ERROR, [4] SWAP, [5] STOPPED
+   * - 0x001C
+     - IRQ_ENABLE
+     - RW
+     - [5:0]
+   * - 0x0020
+     - IRQ_CODE
+     - RO
+     - [7:0] code of the last IRQ instruction
+   * - 0x0024
+     - PEER_ENABLE
+     - RW
+     - [6:0] one bit per peer port; bits at or above NUM_PEERS read 0
+
+``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set,
+starting the cycle after the status bit is set. ERROR is set whenever an
+error counter increments. SWAP is set when a swap has been applied.
+
+Shadow calibration registers
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+All calibration registers below are written to the shadow bank and read back
+from it. Signed fields are two's complement. Unused bits read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Fields
+   * - 0x0100
+     - DC
+     - [11:0] dc_i, [27:16] dc_q
+   * - 0x0104
+     - IQ_M0
+     - [15:0] m00, [31:16] m01
+   * - 0x0108
+     - IQ_M1
+     - [15:0] m10, [31:16] m11
+   * - 0x010C
+     - DELAY
+     - [7:0] whole cycles D, [9:8] samples d
+
+Per tone t, at ``0x0400 + 0x80 t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - NCO_FREQ
+     - [31:0] F
+   * - 0x04
+     - NCO_PHASE
+     - [31:0] P
+   * - 0x08
+     - INTEG
+     - [9:0] min_length, [15:10] thr_shift, [16] early_en
+   * - 0x0C
+     - DISC_SHIFT
+     - [5:0] shift
+   * - 0x10
+     - CENTRE_I
+     - [17:0]
+   * - 0x14
+     - CENTRE_Q
+     - [17:0]
+   * - 0x18
+     - ROT
+     - [15:0] rot_re, [31:16] rot_im
+   * - 0x1C
+     - B01
+     - [15:0] a01, [31:16] b01
+   * - 0x20
+     - E01
+     - [19:0]
+   * - 0x24
+     - B02
+     - [15:0] a02, [31:16] b02
+   * - 0x28
+     - E02
+     - [19:0]
+   * - 0x2C
+     - B12
+     - [15:0] a12, [31:16] b12
+   * - 0x30
+     - E12
+     - [19:0]
+   * - 0x34
+     - GUARD
+     - [20:0]
+   * - 0x38
+     - CONF_LO
+     - [20:0]
+   * - 0x3C
+     - CONF_HI
+     - [20:0]
+   * - 0x40
+     - RADIUS2_LO
+     - [31:0]
+   * - 0x44
+     - RADIUS2_HI
+     - [7:0]
+
+Error counters
+^^^^^^^^^^^^^^
+
+Counters are 16 bits, saturate at 0xFFFF and are cleared by a write with bit 0
+set. A counter adds every event of its cause in a cycle, so eight results with
+OUTLIER in one cycle add eight. They are at ``0x0180 + 4 i``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - Counter
+     - Counts
+   * - 0
+     - OVERRANGE
+     - windows with OVERRANGE
+   * - 1
+     - GAP
+     - windows with GAP
+   * - 2
+     - TIMEBASE
+     - timebase jumps
+   * - 3
+     - COLLISION
+     - COLLISION null windows
+   * - 4
+     - LATE
+     - triggers rejected as late
+   * - 5
+     - ORDER
+     - triggers rejected for order
+   * - 6
+     - ABORTED
+     - aborts of any cause
+   * - 7
+     - CRC
+     - frames dropped for CRC
+   * - 8
+     - LOST_FRAMES
+     - frames counted lost by sequence
+   * - 9
+     - QUEUE_OVERFLOW
+     - frames dropped at a full receive queue
+   * - 10
+     - CAPTURE_DROP
+     - captures dropped
+   * - 11
+     - OUTLIER
+     - results with OUTLIER
+   * - 12
+     - GUARD
+     - results with GUARD
+
+Window flags are counted once per window, from its first result.
+
+Program and tables
+^^^^^^^^^^^^^^^^^^
+
+64-bit words are written as two 32-bit writes. A write to the low word
+(address bit 2 clear) is held; a write to the high word then writes the whole
+64-bit word. Reads return the addressed half of the stored word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Contents
+   * - 0x2000 + 8 i
+     - program entry i, 0 to 1,023
+   * - 0x8000 + 0x1000 t + 8 k
+     - shadow kernel and threshold entry k of tone t: [15:0] w.re,
+       [31:16] w.im, [47:32] lo, [63:48] hi
+
+The program can be accessed only while the sequencer is not running.
+
+Errors on the bus
+^^^^^^^^^^^^^^^^^
+
+An access completes with ``pslverr`` high and changes nothing when:
+
+* the address is not mapped, including a tone at or above NUM_TONES or a
+  table entry at or above MAX_WINDOW;
+* it writes a read-only register, or ``pstrb`` is not 0xF;
+* it accesses the program while the sequencer is running;
+* it writes NEXT_SHOT while the sequencer is running;
+* it writes a shadow register or table while a swap is pending.
+
+Shadow banks and swap
+---------------------
+
+Every calibration register and table has a shadow and an active copy. The
+host writes and reads the shadow copy; the datapath uses the active one.
+Writing CTRL.SWAP makes a swap pending. The swap applies in the first cycle in
+which no window is queued, open or in the datapath pipeline, and exchanges the
+whole bank in that cycle: every register copies shadow to active, and each
+tone's table changes bank only if it was written since the last swap. After a
+swap the shadow table holds the previous contents, so a table must be
+rewritten whole before the next swap. STATUS shows the pending swap, and
+IRQ_STATUS.SWAP is set when it applies. A program that measures without an
+idle gap keeps the swap pending.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - A shadow write and the swap
+     - The write is rejected with PSLVERR, because the swap is still pending
+       in that cycle.
+   * - A result and its WAIT's timeout
+     - The result completes the WAIT.
+   * - Two triggers for the same time
+     - The second is rejected and aborts with cause ORDER.
+   * - A MEASURE preparing a slot and a result for the slot's previous shot
+     - The MEASURE wins; the result does not match and is not written.
+   * - A WAIT and a result for its slot
+     - The WAIT sees the result.
+   * - A real result and a null result for slots of one tone
+     - Both are written where they match; they are for different shots.
+   * - CTRL.START while running, CTRL.STOP while not running
+     - No effect.
+   * - A host stop and an abort
+     - The abort wins and its cause is recorded.
+   * - A timebase jump and a MEASURE
+     - The MEASURE is discarded by the abort; its window becomes a TIMEBASE
+       null window.
+   * - An error counter increment and its clear
+     - The clear wins.
+   * - Two error events of one counter
+     - The counter adds both.
+   * - A record and a capture packet
+     - The packet in flight completes, then records go first.
+
+Latency
+-------
+
+The feedback latency is counted from the cycle in which a window's last sample
+is on the ADC port to the cycle in which the dependent trigger is on the
+trigger port. For a WAIT on the window's tones, then a BRANCH, then a TRIG at
+RTIME + 3, it is 15 cycles, within the limit of 16. The result of the window
+cycle whose last sample is on the port in cycle c reaches the result slots in
+cycle c + 12, where a waiting WAIT completes (RTIME is the timestamp of cycle
+c + 12).
+
+Accuracy
+--------
+
+The design computes the arithmetic above exactly, so the integrated IQ equals
+the result of that arithmetic to the bit. The reference model computes the
+same arithmetic as the bit-true result, and separately an ideal result with
+exact sine and cosine and unrounded correction in double precision, against
+which the deviation of the integrated IQ is measured and reported.
