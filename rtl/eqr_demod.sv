@@ -1,0 +1,178 @@
+// Tone demodulator
+
+module eqr_demod
+  import eqr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Active calibration
+    // Tones at or above NUM_TONES have no NCO, so their calibration is left unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_nco_t [MAX_TONES-1:0] cfg_nco_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // From the front
+    input logic      [TS_W-1:0] acq_demod_ts_s1_i,
+    input cs_lanes_t            acq_demod_lanes_s4_i,
+    input acq_ctrl_t            acq_demod_ctrl_s4_i,
+
+    // One value per window cycle and tone at stage 6
+    output wcyc_t                   demod_integ_wcyc_s6_o,
+    output cplx_d_t [MAX_TONES-1:0] demod_integ_data_s6_o,
+    output logic                    demod_busy_o
+);
+
+  localparam int MIX_W = CS_W + NCO_W + 1;
+
+  typedef logic signed [MIX_W-1:0] mix_t;
+  typedef logic signed [D_W-1:0] sum_t;
+
+  localparam sum_t SUM_ZERO = '0;
+
+  // Multiply sample by NCO value
+  function automatic mix_t product(input logic [CS_W-1:0] sample, input logic [NCO_W-1:0] nco);
+    mix_t sample_wide;
+    mix_t nco_wide;
+    sample_wide = MIX_W'($signed(sample));
+    nco_wide = MIX_W'($signed(nco));
+    return sample_wide * nco_wide;
+  endfunction
+
+  // Register stage 5 control
+  acq_ctrl_t demod_ctrl_s5;
+  logic lanes_active_s4;
+  logic demod_lanes_active_s5;
+
+  assign lanes_active_s4 = |(acq_demod_ctrl_s4_i.lo_mask | acq_demod_ctrl_s4_i.hi_mask);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demod_ctrl_s5         <= '0;
+      demod_lanes_active_s5 <= 1'b0;
+    end else begin
+      demod_ctrl_s5         <= acq_demod_ctrl_s4_i;
+      demod_lanes_active_s5 <= lanes_active_s4;
+    end
+  end
+
+  // Merge carried flags
+  logic demod_carry_valid_s6;
+  sflags_t demod_carry_flags_s6;
+  wcyc_t demod_wcyc_s6;
+  logic carry_load;
+
+  assign carry_load = demod_lanes_active_s5 | demod_carry_valid_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demod_carry_valid_s6 <= 1'b0;
+      demod_carry_flags_s6 <= '0;
+      demod_wcyc_s6        <= '0;
+    end else begin
+      demod_carry_valid_s6 <= |demod_ctrl_s5.hi_mask;
+      demod_carry_flags_s6 <= (|demod_ctrl_s5.hi_mask) ? demod_ctrl_s5.hi_flags : '0;
+      demod_wcyc_s6.meta   <= demod_ctrl_s5.meta;
+      demod_wcyc_s6.sflags <= demod_carry_flags_s6 | demod_ctrl_s5.lo_flags;
+    end
+  end
+
+  // Demodulate each tone
+  logic [NUM_TONES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_cos_s4;
+  logic [NUM_TONES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_sin_s4;
+  cplx_d_t [NUM_TONES-1:0] demod_data_s6;
+
+  for (genvar tone = 0; tone < NUM_TONES; tone++) begin : g_tone
+    mix_t [LANES-1:0] mix_re;
+    mix_t [LANES-1:0] mix_im;
+    mix_t [LANES-1:0] demod_mix_re_s5;
+    mix_t [LANES-1:0] demod_mix_im_s5;
+    sum_t [LANES-1:0] low_lane_re;
+    sum_t [LANES-1:0] low_lane_im;
+    sum_t [LANES-1:0] high_lane_re;
+    sum_t [LANES-1:0] high_lane_im;
+    sum_t low_re;
+    sum_t low_im;
+    sum_t high_re;
+    sum_t high_im;
+    cplx_d_t demod_carry_s6;
+
+    eqr_nco u_nco (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .cfg_nco_i         (cfg_nco_i[tone]),
+        .acq_nco_ts_s1_i   (acq_demod_ts_s1_i),
+        .nco_demod_cos_s4_o(nco_demod_cos_s4[tone]),
+        .nco_demod_sin_s4_o(nco_demod_sin_s4[tone])
+    );
+
+    // Mix each lane with its own phase
+    always_comb begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        mix_re[lane] = product(acq_demod_lanes_s4_i.sample_i[lane], nco_demod_cos_s4[tone][lane]) +
+            product(acq_demod_lanes_s4_i.sample_q[lane], nco_demod_sin_s4[tone][lane]);
+        mix_im[lane] = product(acq_demod_lanes_s4_i.sample_q[lane], nco_demod_cos_s4[tone][lane]) -
+            product(acq_demod_lanes_s4_i.sample_i[lane], nco_demod_sin_s4[tone][lane]);
+      end
+    end
+
+    // Load only cycles with window lanes to save power
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        demod_mix_re_s5 <= '0;
+        demod_mix_im_s5 <= '0;
+      end else if (lanes_active_s4) begin
+        demod_mix_re_s5 <= mix_re;
+        demod_mix_im_s5 <= mix_im;
+      end
+    end
+
+    // Mask the lanes first so that each sum stays one adder tree
+    always_comb begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        low_lane_re[lane]  = demod_ctrl_s5.lo_mask[lane] ? D_W'(demod_mix_re_s5[lane]) : SUM_ZERO;
+        low_lane_im[lane]  = demod_ctrl_s5.lo_mask[lane] ? D_W'(demod_mix_im_s5[lane]) : SUM_ZERO;
+        high_lane_re[lane] = demod_ctrl_s5.hi_mask[lane] ? D_W'(demod_mix_re_s5[lane]) : SUM_ZERO;
+        high_lane_im[lane] = demod_ctrl_s5.hi_mask[lane] ? D_W'(demod_mix_im_s5[lane]) : SUM_ZERO;
+      end
+    end
+
+    assign low_re = demod_carry_s6.re + low_lane_re[0] + low_lane_re[1] + low_lane_re[2] + low_lane_re[3];
+    assign low_im = demod_carry_s6.im + low_lane_im[0] + low_lane_im[1] + low_lane_im[2] + low_lane_im[3];
+    assign high_re = high_lane_re[0] + high_lane_re[1] + high_lane_re[2] + high_lane_re[3];
+    assign high_im = high_lane_im[0] + high_lane_im[1] + high_lane_im[2] + high_lane_im[3];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        demod_data_s6[tone] <= '0;
+      end else if (demod_ctrl_s5.meta.valid) begin
+        demod_data_s6[tone].re <= low_re;
+        demod_data_s6[tone].im <= low_im;
+      end
+    end
+
+    // Clear the carry once its lanes have been used
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        demod_carry_s6 <= '0;
+      end else if (carry_load) begin
+        demod_carry_s6.re <= high_re;
+        demod_carry_s6.im <= high_im;
+      end
+    end
+  end
+
+  // Drive outputs
+  for (genvar tone = 0; tone < MAX_TONES; tone++) begin : g_output
+    if (tone < NUM_TONES) begin : g_active
+      assign demod_integ_data_s6_o[tone] = demod_data_s6[tone];
+    end else begin : g_idle
+      assign demod_integ_data_s6_o[tone] = '0;
+    end
+  end
+
+  assign demod_integ_wcyc_s6_o = demod_wcyc_s6;
+  assign demod_busy_o = demod_lanes_active_s5 | demod_ctrl_s5.meta.valid
+                      | demod_carry_valid_s6 | demod_wcyc_s6.meta.valid;
+
+endmodule

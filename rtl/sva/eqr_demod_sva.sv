@@ -1,0 +1,122 @@
+// Tone demodulator checker
+
+// Reset both clears the design and disables these checks, which Verilator reports as a mixed net
+/* verilator lint_off SYNCASYNCNET */
+module eqr_demod_sva
+  import eqr_pkg::*;
+(
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input acq_ctrl_t                                       acq_demod_ctrl_s4_i,
+    input logic                                            demod_carry_valid_s6,
+    input logic      [NUM_TONES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_cos_s4,
+    input logic      [NUM_TONES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_sin_s4,
+    input wcyc_t                                           demod_integ_wcyc_s6_o,
+    input cplx_d_t   [MAX_TONES-1:0]                       demod_integ_data_s6_o,
+    input logic                                            demod_busy_o
+);
+
+  localparam logic [LANES-1:0] ALL_LANES = '1;
+  localparam sflags_t NO_FLAGS = '0;
+  localparam logic [NCO_W-1:0] MOST_NEGATIVE = {1'b1, (NCO_W - 1)'(0)};
+
+  logic [LANES-1:0] lo_mask;
+  logic [LANES-1:0] hi_mask;
+
+  assign lo_mask = acq_demod_ctrl_s4_i.lo_mask;
+  assign hi_mask = acq_demod_ctrl_s4_i.hi_mask;
+
+  // Check front lane masks
+  lanes_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (lo_mask & hi_mask) == '0);
+
+  lo_mask_low_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lo_mask inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111});
+
+  hi_mask_high_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hi_mask inside {4'b0000, 4'b1000, 4'b1100, 4'b1110});
+
+  meta_marks_low_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_demod_ctrl_s4_i.meta.valid == (lo_mask != '0));
+
+  // Carried lanes are completed by exactly the remaining lanes of the next cycle
+  carry_completed :
+  assert property (@(posedge clk) disable iff (!rst_n) hi_mask != '0 |=> lo_mask == ~$past(
+      hi_mask
+  ));
+
+  window_cycle_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) lo_mask != '0 |-> (lo_mask | $past(
+      hi_mask
+  )) == ALL_LANES);
+
+  // Check output alignment and flags
+  meta_delayed_two :
+  assert property (@(posedge clk) disable iff (!rst_n) ##2 demod_integ_wcyc_s6_o.meta == $past(
+      acq_demod_ctrl_s4_i.meta, 2
+  ));
+
+  flags_merged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##3 demod_integ_wcyc_s6_o.meta.valid |-> demod_integ_wcyc_s6_o.sflags
+        == ($past(
+      acq_demod_ctrl_s4_i.lo_flags, 2
+  ) | ($past(
+      hi_mask, 3
+  ) != '0 ? $past(
+      acq_demod_ctrl_s4_i.hi_flags, 3
+  ) : NO_FLAGS)));
+
+  flags_only_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    demod_integ_wcyc_s6_o.sflags != '0 |-> demod_integ_wcyc_s6_o.meta.valid);
+
+  // Check busy
+  busy_after_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) (lo_mask | hi_mask) != '0 |=> demod_busy_o);
+
+  busy_with_carry :
+  assert property (@(posedge clk) disable iff (!rst_n) demod_carry_valid_s6 |-> demod_busy_o);
+
+  busy_with_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    demod_integ_wcyc_s6_o.meta.valid |-> demod_busy_o);
+
+  // Check tone outputs
+  for (genvar tone = 0; tone < MAX_TONES; tone++) begin : g_tone
+    if (tone < NUM_TONES) begin : g_active
+      data_held_between_cycles :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !demod_integ_wcyc_s6_o.meta.valid |-> $stable(
+          demod_integ_data_s6_o[tone]
+      ));
+
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+        nco_symmetric :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          nco_demod_cos_s4[tone][lane] != MOST_NEGATIVE
+          && nco_demod_sin_s4[tone][lane] != MOST_NEGATIVE);
+      end
+    end else begin : g_idle
+      idle_tone_zero :
+      assert property (@(posedge clk) disable iff (!rst_n) demod_integ_data_s6_o[tone] == '0);
+    end
+  end
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind eqr_demod eqr_demod_sva u_demod_sva (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .acq_demod_ctrl_s4_i  (acq_demod_ctrl_s4_i),
+    .demod_carry_valid_s6 (demod_carry_valid_s6),
+    .nco_demod_cos_s4     (nco_demod_cos_s4),
+    .nco_demod_sin_s4     (nco_demod_sin_s4),
+    .demod_integ_wcyc_s6_o(demod_integ_wcyc_s6_o),
+    .demod_integ_data_s6_o(demod_integ_data_s6_o),
+    .demod_busy_o         (demod_busy_o)
+);
