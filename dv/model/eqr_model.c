@@ -1,0 +1,538 @@
+/* Eder-QRS reference model */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "eqr_dpi.h"
+#include "eqr_model.h"
+
+struct model eqr_m;
+static int initialised;
+
+/* Ticks either side of a host-visible change in which a read is not checked */
+#define SLACK 3
+
+/* Host events */
+void eqr_event(int64_t tick, int counter, unsigned amount, unsigned irq_bits, int fuzzy) {
+  if (eqr_m.event_count >= EVENT_LIST) {
+    fprintf(stderr, "model: event list overflow\n");
+    return;
+  }
+  struct event *e = &eqr_m.events[eqr_m.event_count++];
+  e->tick = tick;
+  e->counter = counter;
+  e->amount = amount;
+  e->irq_bits = irq_bits;
+  e->fuzzy = fuzzy;
+}
+
+void eqr_counter_uncertain(int counter) {
+  eqr_m.counter_unknown[counter] = 1;
+  eqr_m.irq_status_unknown |= IRQ_ERROR;
+}
+
+static void apply_events(void) {
+  for (int i = 0; i < eqr_m.event_count;) {
+    struct event *e = &eqr_m.events[i];
+    if (e->tick > eqr_m.tick) {
+      i++;
+      continue;
+    }
+    int64_t settle = e->tick + SLACK + e->fuzzy;
+    if (e->counter >= 0 && e->amount > 0) {
+      uint32_t value = eqr_m.counter[e->counter] + e->amount;
+      eqr_m.counter[e->counter] = value > 0xFFFF ? 0xFFFF : value;
+      if (settle > eqr_m.counter_fuzzy_until[e->counter])
+        eqr_m.counter_fuzzy_until[e->counter] = settle;
+    }
+    if (e->irq_bits) {
+      eqr_m.irq_status |= e->irq_bits;
+      if (settle > eqr_m.irq_fuzzy_until) eqr_m.irq_fuzzy_until = settle;
+    }
+    eqr_m.events[i] = eqr_m.events[--eqr_m.event_count];
+  }
+}
+
+/* A change is due soon, so a read now may see either side */
+static int event_due(int counter, unsigned irq_bits) {
+  for (int i = 0; i < eqr_m.event_count; i++) {
+    struct event *e = &eqr_m.events[i];
+    if (e->tick - SLACK - e->fuzzy > eqr_m.tick) continue;
+    if (counter >= 0 && e->counter == counter) return 1;
+    if (irq_bits & e->irq_bits) return 1;
+  }
+  return 0;
+}
+
+/* Reset */
+static void clear_state(void) {
+  int *early = eqr_m.early_cycles;
+  long early_count = eqr_m.early_count, early_alloc = eqr_m.early_alloc;
+  long predicted = eqr_m.records_predicted, checked = eqr_m.records_state_checked;
+  long popped = eqr_m.records_popped, disagreements = eqr_m.model_disagreements;
+  long uncertain = eqr_m.uncertain_branches, stalls = eqr_m.measure_stalls;
+  long timeouts = eqr_m.timeouts;
+  double dev = eqr_m.max_dev_ideal;
+
+  /* RAM contents survive a reset */
+  static uint64_t prog[PROG_DEPTH];
+  static uint8_t prog_known[PROG_DEPTH];
+  static uint64_t table[NUM_TONES][2][MAX_WINDOW];
+  static uint8_t table_known[NUM_TONES][2][MAX_WINDOW];
+  memcpy(prog, eqr_m.prog, sizeof(prog));
+  memcpy(prog_known, eqr_m.prog_known, sizeof(prog_known));
+  memcpy(table, eqr_m.table, sizeof(table));
+  memcpy(table_known, eqr_m.table_known, sizeof(table_known));
+
+  memset(&eqr_m, 0, sizeof(eqr_m));
+
+  memcpy(eqr_m.prog, prog, sizeof(prog));
+  memcpy(eqr_m.prog_known, prog_known, sizeof(prog_known));
+  memcpy(eqr_m.table, table, sizeof(table));
+  memcpy(eqr_m.table_known, table_known, sizeof(table_known));
+  eqr_m.early_cycles = early;
+  eqr_m.early_count = early_count;
+  eqr_m.early_alloc = early_alloc;
+  eqr_m.records_predicted = predicted;
+  eqr_m.records_state_checked = checked;
+  eqr_m.records_popped = popped;
+  eqr_m.model_disagreements = disagreements;
+  eqr_m.uncertain_branches = uncertain;
+  eqr_m.measure_stalls = stalls;
+  eqr_m.timeouts = timeouts;
+  eqr_m.max_dev_ideal = dev;
+
+  eqr_m.last_jump_tick = -1000;
+  eqr_m.swap_apply_tick = -1000;
+  eqr_m.last_busy_tick = -1000;
+  eqr_seq_reset();
+  eqr_windows_reset();
+  eqr_link_reset();
+}
+
+void eqr_model_reset(void) {
+  clear_state();
+  initialised = 1;
+}
+
+/* Swap */
+static void swap_check(void) {
+  if (!eqr_m.swap_pending || eqr_m.tick <= eqr_m.swap_request_tick) return;
+  if (eqr_windows_in_flight()) return;
+  memcpy(&eqr_m.active, &eqr_m.shadow, sizeof(eqr_m.active));
+  for (int t = 0; t < NUM_TONES; t++) {
+    if (eqr_m.table_written[t]) eqr_m.table_sel[t] ^= 1;
+    eqr_m.table_written[t] = 0;
+  }
+  eqr_m.swap_pending = 0;
+  eqr_m.swap_apply_tick = eqr_m.tick;
+  eqr_event(eqr_m.tick, -1, 0, IRQ_SWAP, 0);
+}
+
+void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, const int *adc_q,
+                     int adc_ovr, const int *rx_valid, const int *rx_data) {
+  (void)sync;
+  if (!initialised) eqr_model_reset();
+  if (eqr_m.released < 2) {
+    eqr_m.released++;
+    return;
+  }
+
+  eqr_m.tick++;
+  int64_t previous = eqr_m.ts;
+  int jump = eqr_m.ts_valid && (uint64_t)ts != (((uint64_t)previous + 1) & TS_MASK);
+  eqr_m.ts = ts & (int64_t)TS_MASK;
+  eqr_m.ts_valid = 1;
+  apply_events();
+
+  if (jump) {
+    eqr_m.last_jump_tick = eqr_m.tick;
+    eqr_event(eqr_m.tick, ERR_TIMEBASE, 1, IRQ_ERROR, 1);
+    eqr_windows_timebase();
+    eqr_seq_timebase(previous);
+    eqr_link_timebase();
+  } else {
+    eqr_trig_issue();
+  }
+
+  eqr_adc_cycle(adc_valid, adc_i, adc_q, adc_ovr);
+  eqr_link_rx(rx_valid, rx_data);
+  eqr_windows_tick();
+  swap_check();
+  eqr_seq_cycle();
+  if (eqr_windows_in_flight()) eqr_m.last_busy_tick = eqr_m.tick;
+  apply_events();
+}
+
+/* Register access */
+static uint32_t shadow_mask(unsigned offset) {
+  switch (offset) {
+    case 0x08: return 0x1FFFF;
+    case 0x0C: return 0x3F;
+    case 0x10:
+    case 0x14: return 0x3FFFF;
+    case 0x20:
+    case 0x28:
+    case 0x30: return 0xFFFFF;
+    case 0x34:
+    case 0x38:
+    case 0x3C: return 0x1FFFFF;
+    case 0x44: return 0xFF;
+    default: return 0xFFFFFFFF;
+  }
+}
+
+static uint32_t *tone_register(int tone, unsigned offset) {
+  struct tone_cal *tc = &eqr_m.shadow.tone[tone];
+  uint32_t *fields[] = {&tc->freq, &tc->phase, &tc->integ, &tc->disc_shift, &tc->centre_i,
+                        &tc->centre_q, &tc->rot, &tc->b01, &tc->e01, &tc->b02, &tc->e02,
+                        &tc->b12, &tc->e12, &tc->guard, &tc->conf_lo, &tc->conf_hi,
+                        &tc->radius2_lo, &tc->radius2_hi};
+  if (offset % 4 || offset / 4 >= sizeof(fields) / sizeof(fields[0])) return NULL;
+  return fields[offset / 4];
+}
+
+static int running(void) { return eqr_m.seq_state == SEQ_RUNNING; }
+
+static int seq_settled(void) { return eqr_m.tick > eqr_m.seq_fuzzy_until; }
+
+/* Shadow writes: 1 rejected, 0 accepted, -1 either */
+static int shadow_write_blocked(void) {
+  if (eqr_m.swap_pending || eqr_m.tick == eqr_m.swap_apply_tick) return 1;
+  if (eqr_m.tick - eqr_m.swap_apply_tick <= 2) return -1;
+  return 0;
+}
+
+static int log2_window(void) {
+  int bits = 0;
+  while ((1 << bits) < MAX_WINDOW) bits++;
+  return bits;
+}
+
+static uint32_t status_value(void) {
+  unsigned pc = eqr_m.seq_state == SEQ_ABORTED ? eqr_m.abort_pc : eqr_m.pc;
+  return (uint32_t)eqr_m.seq_state | (eqr_m.swap_pending ? 4u : 0) |
+         (eqr_windows_in_flight() ? 8u : 0) | ((uint32_t)eqr_m.cause << 4) | ((pc & 0x3FF) << 8);
+}
+
+/* STATUS is checked only where every field is settled and defined */
+static int status_checkable(void) {
+  if (!seq_settled() || running()) return 0;
+  if (eqr_m.tick - eqr_m.last_busy_tick <= 20) return 0;
+  if (eqr_m.swap_pending || eqr_m.tick - eqr_m.swap_apply_tick <= SLACK) return 0;
+  if (eqr_m.seq_state == SEQ_ABORTED) return 1;
+  return eqr_m.seq_state == SEQ_HALTED && !eqr_m.ever_started;
+}
+
+static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
+  *rdata = 0;
+  *slverr = 0;
+  *check = 1;
+
+  if (addr >= 0x2000 && addr < 0x2000 + 8 * PROG_DEPTH) {
+    unsigned index = (addr - 0x2000) / 8;
+    if (!seq_settled()) *check = 0;
+    if (running()) {
+      *slverr = 1;
+      return;
+    }
+    if (!eqr_m.prog_known[index]) *check = 0;
+    *rdata = (uint32_t)(eqr_m.prog[index] >> ((addr & 4) ? 32 : 0));
+    return;
+  }
+
+  if (addr >= 0x8000) {
+    int tone = (int)((addr - 0x8000) / 0x1000);
+    unsigned entry = ((addr - 0x8000) % 0x1000) / 8;
+    if (tone >= NUM_TONES || entry >= MAX_WINDOW) {
+      *slverr = 1;
+      return;
+    }
+    int bank = eqr_m.table_sel[tone] ^ 1;
+    if (eqr_m.tick - eqr_m.swap_apply_tick <= 2) *check = 0;
+    if (!eqr_m.table_known[tone][bank][entry]) *check = 0;
+    *rdata = (uint32_t)(eqr_m.table[tone][bank][entry] >> ((addr & 4) ? 32 : 0));
+    return;
+  }
+
+  if (addr >= 0x0400 && addr < 0x0400 + 0x80 * NUM_TONES) {
+    uint32_t *field = tone_register((int)((addr - 0x0400) / 0x80), (addr - 0x0400) % 0x80);
+    if (!field) {
+      *slverr = 1;
+      return;
+    }
+    *rdata = *field;
+    return;
+  }
+
+  if (addr >= 0x0180 && addr < 0x0180 + 4 * NUM_ERR && addr % 4 == 0) {
+    int i = (int)(addr - 0x0180) / 4;
+    *rdata = eqr_m.counter[i];
+    if (eqr_m.counter_unknown[i] || eqr_m.tick <= eqr_m.counter_fuzzy_until[i] || event_due(i, 0))
+      *check = 0;
+    return;
+  }
+
+  switch (addr) {
+    case 0x0000: *rdata = 0x45515253u; return;
+    case 0x0004:
+      *rdata = (uint32_t)NUM_TONES | ((uint32_t)log2_window() << 4) | ((uint32_t)NUM_PEERS << 8);
+      return;
+    case 0x0008: *check = 0; return;
+    case 0x000C:
+      *rdata = status_value();
+      *check = status_checkable();
+      return;
+    case 0x0010: *rdata = eqr_m.start_pc; return;
+    case 0x0014:
+      *rdata = eqr_m.next_shot;
+      if (eqr_m.tick - eqr_m.last_measure_tick <= 2 || !seq_settled()) *check = 0;
+      return;
+    case 0x0018:
+      *rdata = eqr_m.irq_status;
+      if (eqr_m.irq_status_unknown || eqr_m.tick <= eqr_m.irq_fuzzy_until || event_due(-1, 0x3F))
+        *check = 0;
+      return;
+    case 0x001C: *rdata = eqr_m.irq_enable; return;
+    case 0x0020:
+      *rdata = eqr_m.irq_code;
+      if (eqr_m.tick - eqr_m.last_irq_tick <= SLACK) *check = 0;
+      return;
+    case 0x0024: *rdata = eqr_m.peer_enable; return;
+    case 0x0100: *rdata = eqr_m.shadow.dc; return;
+    case 0x0104: *rdata = eqr_m.shadow.iq_m0; return;
+    case 0x0108: *rdata = eqr_m.shadow.iq_m1; return;
+    case 0x010C: *rdata = eqr_m.shadow.delay; return;
+    default: *slverr = 1; return;
+  }
+}
+
+/* Shadow register or table write, honouring a pending swap */
+static int shadow_guard(int *slverr, int *check) {
+  int blocked = shadow_write_blocked();
+  if (blocked < 0) {
+    /* The swap may or may not have applied yet, so follow the design's answer blindly */
+    *check = 0;
+    return 1;
+  }
+  if (blocked) {
+    *slverr = 1;
+    return 1;
+  }
+  return 0;
+}
+
+static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
+  *slverr = 0;
+  *check = 1;
+
+  if (addr >= 0x2000 && addr < 0x2000 + 8 * PROG_DEPTH) {
+    unsigned index = (addr - 0x2000) / 8;
+    if (!seq_settled()) *check = 0;
+    if (running()) {
+      *slverr = 1;
+      return;
+    }
+    if (addr & 4) {
+      eqr_m.prog[index] = ((uint64_t)wdata << 32) | eqr_m.low_hold;
+      eqr_m.prog_known[index] = 1;
+    } else {
+      eqr_m.low_hold = wdata;
+    }
+    return;
+  }
+
+  if (addr >= 0x8000) {
+    int tone = (int)((addr - 0x8000) / 0x1000);
+    unsigned entry = ((addr - 0x8000) % 0x1000) / 8;
+    if (tone >= NUM_TONES || entry >= MAX_WINDOW) {
+      *slverr = 1;
+      return;
+    }
+    if (shadow_guard(slverr, check)) return;
+    int bank = eqr_m.table_sel[tone] ^ 1;
+    if (addr & 4) {
+      eqr_m.table[tone][bank][entry] = ((uint64_t)wdata << 32) | eqr_m.low_hold;
+      eqr_m.table_known[tone][bank][entry] = 1;
+      eqr_m.table_written[tone] = 1;
+    } else {
+      eqr_m.low_hold = wdata;
+    }
+    return;
+  }
+
+  if (addr >= 0x0400 && addr < 0x0400 + 0x80 * NUM_TONES) {
+    unsigned offset = (addr - 0x0400) % 0x80;
+    uint32_t *field = tone_register((int)((addr - 0x0400) / 0x80), offset);
+    if (!field) {
+      *slverr = 1;
+      return;
+    }
+    if (shadow_guard(slverr, check)) return;
+    *field = wdata & shadow_mask(offset);
+    return;
+  }
+
+  if (addr >= 0x0180 && addr < 0x0180 + 4 * NUM_ERR && addr % 4 == 0) {
+    int i = (int)(addr - 0x0180) / 4;
+    if (wdata & 1) {
+      eqr_m.counter[i] = 0;
+      eqr_m.counter_unknown[i] = 0;
+      eqr_m.counter_fuzzy_until[i] = eqr_m.tick + 1;
+    }
+    return;
+  }
+
+  switch (addr) {
+    case 0x0000:
+    case 0x0004:
+    case 0x000C:
+    case 0x0020: *slverr = 1; return;
+    case 0x0008:
+      if (wdata & 2) eqr_seq_stop(eqr_m.tick);
+      if (wdata & 1) eqr_seq_start(eqr_m.tick);
+      if ((wdata & 4) && !eqr_m.swap_pending) {
+        eqr_m.swap_pending = 1;
+        eqr_m.swap_request_tick = eqr_m.tick;
+      }
+      return;
+    case 0x0010: eqr_m.start_pc = wdata & 0x3FF; return;
+    case 0x0014:
+      if (!seq_settled()) *check = 0;
+      if (running()) {
+        *slverr = 1;
+        return;
+      }
+      eqr_m.next_shot = (uint16_t)wdata;
+      return;
+    case 0x0018:
+      eqr_m.irq_status &= ~wdata;
+      eqr_m.irq_status_unknown &= ~wdata;
+      if (eqr_m.irq_fuzzy_until < eqr_m.tick + 1) eqr_m.irq_fuzzy_until = eqr_m.tick + 1;
+      return;
+    case 0x001C:
+      eqr_m.irq_enable = wdata & 0x3F;
+      if (eqr_m.irq_fuzzy_until < eqr_m.tick + 1) eqr_m.irq_fuzzy_until = eqr_m.tick + 1;
+      return;
+    case 0x0024: {
+      uint32_t mask = wdata & ((1u << NUM_PEERS) - 1);
+      eqr_link_enable(eqr_m.peer_enable, mask);
+      eqr_m.peer_enable = mask;
+      return;
+    }
+    case 0x0100:
+    case 0x0104:
+    case 0x0108:
+    case 0x010C: {
+      if (shadow_guard(slverr, check)) return;
+      uint32_t *field = addr == 0x0100   ? &eqr_m.shadow.dc
+                        : addr == 0x0104 ? &eqr_m.shadow.iq_m0
+                        : addr == 0x0108 ? &eqr_m.shadow.iq_m1
+                                         : &eqr_m.shadow.delay;
+      uint32_t mask = addr == 0x0100 ? 0x0FFF0FFFu : addr == 0x010C ? 0x3FFu : 0xFFFFFFFFu;
+      *field = wdata & mask;
+      return;
+    }
+    default: *slverr = 1; return;
+  }
+}
+
+void eqr_model_apb(int64_t ts, int write, int addr, uint32_t wdata, uint32_t *rdata, int *slverr,
+                   int *check) {
+  (void)ts;
+  if (!initialised) eqr_model_reset();
+  unsigned address = (unsigned)addr & 0xFFFF;
+  if (write) {
+    *rdata = 0;
+    apb_write(address, wdata, slverr, check);
+  } else {
+    apb_read(address, rdata, slverr, check);
+  }
+}
+
+/* Outputs */
+int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int *iq_tol) {
+  for (int i = 0; i < eqr_m.win_count; i++) {
+    int index = (eqr_m.win_head + i) % WINDOW_LIST;
+    struct window *w = eqr_window_at(index);
+    int position = 0;
+    for (int t = 0; t < NUM_TONES; t++) {
+      if (!((w->tones >> t) & 1)) continue;
+      if (position++ < w->popped) continue;
+      if (!eqr_window_record(index, t, beat0, beat1, mask0, iq_tol)) return 0;
+      w->popped++;
+      eqr_m.records_popped++;
+      eqr_m.record_credits_used--;
+      return 1;
+    }
+  }
+  return 0;
+}
+
+int eqr_model_pop_capture(uint64_t *beat, int *last) {
+  (void)beat;
+  (void)last;
+  return 0;
+}
+
+int eqr_model_pop_trigger(int64_t *ts, int *channel, int *waveform, int *offset) {
+  if (eqr_m.trig_out_count == 0) return 0;
+  int best = 0;
+  for (int i = 1; i < eqr_m.trig_out_count; i++)
+    if (eqr_m.trig_out[i].time < eqr_m.trig_out[best].time) best = i;
+  struct trigger entry = eqr_m.trig_out[best];
+  memmove(&eqr_m.trig_out[best], &eqr_m.trig_out[best + 1],
+          sizeof(struct trigger) * (size_t)(eqr_m.trig_out_count - best - 1));
+  eqr_m.trig_out_count--;
+  *ts = entry.time;
+  *channel = entry.channel;
+  *waveform = entry.waveform;
+  *offset = entry.offset;
+  return 1;
+}
+
+int eqr_model_pop_frame(int64_t *ts, int *frame) {
+  if (eqr_m.frame_out_count == 0) return 0;
+  *ts = eqr_m.frame_out[0].ts;
+  *frame = eqr_m.frame_out[0].frame;
+  memmove(&eqr_m.frame_out[0], &eqr_m.frame_out[1],
+          sizeof(struct frame_out) * (size_t)(eqr_m.frame_out_count - 1));
+  eqr_m.frame_out_count--;
+  return 1;
+}
+
+int eqr_model_irq(void) {
+  if (!initialised || eqr_m.released < 2) return 0;
+  if (eqr_m.tick <= eqr_m.irq_fuzzy_until || event_due(-1, eqr_m.irq_enable)) return -1;
+  if (eqr_m.irq_status_unknown & eqr_m.irq_enable) return -1;
+  return (eqr_m.irq_status & eqr_m.irq_enable) != 0;
+}
+
+static int compare_int(const void *a, const void *b) {
+  int x = *(const int *)a, y = *(const int *)b;
+  return (x > y) - (x < y);
+}
+
+void eqr_model_report(void) {
+  printf("model: records predicted %ld\n", eqr_m.records_predicted);
+  printf("model: records with state checked %ld\n", eqr_m.records_state_checked);
+  printf("model: largest IQ deviation from ideal model %.0f LSB\n", eqr_m.max_dev_ideal);
+  printf("model: largest IQ deviation from bit-true model 0 LSB\n");
+  printf("model: early results %ld\n", eqr_m.early_count);
+  if (eqr_m.early_count > 0) {
+    int *sorted = malloc(sizeof(int) * (size_t)eqr_m.early_count);
+    memcpy(sorted, eqr_m.early_cycles, sizeof(int) * (size_t)eqr_m.early_count);
+    qsort(sorted, (size_t)eqr_m.early_count, sizeof(int), compare_int);
+    long mid = eqr_m.early_count / 2;
+    double median = eqr_m.early_count % 2 ? sorted[mid] : 0.5 * (sorted[mid - 1] + sorted[mid]);
+    printf("model: median early decision cycle %.1f\n", median);
+    free(sorted);
+  } else {
+    printf("model: median early decision cycle none\n");
+  }
+  printf("model: fixed-point and double-precision discriminator disagreements %ld\n",
+         eqr_m.model_disagreements);
+  printf("model: waits on results near the guard band %ld\n", eqr_m.uncertain_branches);
+  printf("model: MEASURE stall cycles %ld, WAIT timeouts %ld\n", eqr_m.measure_stalls,
+         eqr_m.timeouts);
+}

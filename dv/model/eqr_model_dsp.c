@@ -1,0 +1,228 @@
+/* Eder-QRS model datapath arithmetic */
+#include <math.h>
+#include <stdlib.h>
+
+#include "eqr_model.h"
+
+int64_t eqr_rnd(int64_t x, int s) {
+  if (s <= 0) return x;
+  if (s > 62) return x < 0 ? -1 : 0;
+  return (x + ((int64_t)1 << (s - 1))) >> s;
+}
+
+int64_t eqr_sat(int64_t x, int w) {
+  int64_t hi = ((int64_t)1 << (w - 1)) - 1;
+  int64_t lo = -((int64_t)1 << (w - 1));
+  if (x > hi) return hi;
+  if (x < lo) return lo;
+  return x;
+}
+
+int64_t eqr_sext(uint64_t x, int w) {
+  uint64_t mask = (w >= 64) ? ~0ull : ((1ull << w) - 1);
+  uint64_t sign = 1ull << (w - 1);
+  x &= mask;
+  return (int64_t)((x ^ sign) - sign);
+}
+
+int eqr_acc_w(void) {
+  int bits = 0;
+  while ((1 << bits) < MAX_WINDOW) bits++;
+  return 48 + bits;
+}
+
+/* Quarter-wave table */
+int eqr_nco_table(int a) {
+  static int table[256];
+  static int built;
+  if (!built) {
+    for (int i = 0; i < 256; i++)
+      table[i] = (int)floor(32767.0 * sin(EQR_PI / 2.0 * (i + 0.5) / 256.0) + 0.5);
+    built = 1;
+  }
+  return table[a & 255];
+}
+
+static int64_t limit_unit(int64_t x) {
+  x = eqr_sat(x, 16);
+  if (x > 32767) return 32767;
+  if (x < -32767) return -32767;
+  return x;
+}
+
+void eqr_nco(uint32_t phi, int *sin_out, int *cos_out) {
+  int quadrant = (int)(phi >> 30);
+  int address = (int)((phi >> 22) & 255);
+  int64_t offset = (int64_t)(phi & 0x3FFFFF) - (1 << 21);
+
+  int64_t s0 = eqr_nco_table(address);
+  int64_t c0 = eqr_nco_table(255 - address);
+  int64_t e = eqr_rnd(offset * 51472, 13);
+  int s1 = (int)limit_unit(s0 + eqr_rnd(c0 * e, 32));
+  int c1 = (int)limit_unit(c0 - eqr_rnd(s0 * e, 32));
+
+  switch (quadrant) {
+    case 0: *sin_out = s1; *cos_out = c1; break;
+    case 1: *sin_out = c1; *cos_out = -s1; break;
+    case 2: *sin_out = -s1; *cos_out = -c1; break;
+    default: *sin_out = -c1; *cos_out = s1; break;
+  }
+}
+
+/* IQ correction, bit-true and unrounded */
+void eqr_correct(const struct cal_bank *bank, int raw_i, int raw_q, int *out_i, int *out_q,
+                 int *clipped, double *ideal_i, double *ideal_q) {
+  int64_t dc_i = eqr_sext(bank->dc & 0xFFF, 12);
+  int64_t dc_q = eqr_sext((bank->dc >> 16) & 0xFFF, 12);
+  int64_t m00 = eqr_sext(bank->iq_m0 & 0xFFFF, 16);
+  int64_t m01 = eqr_sext(bank->iq_m0 >> 16, 16);
+  int64_t m10 = eqr_sext(bank->iq_m1 & 0xFFFF, 16);
+  int64_t m11 = eqr_sext(bank->iq_m1 >> 16, 16);
+  int64_t xi = raw_i - dc_i;
+  int64_t xq = raw_q - dc_q;
+  int64_t pi = m00 * xi + m01 * xq;
+  int64_t pq = m10 * xi + m11 * xq;
+  int64_t ri = eqr_rnd(pi, 14);
+  int64_t rq = eqr_rnd(pq, 14);
+
+  *out_i = (int)eqr_sat(ri, 14);
+  *out_q = (int)eqr_sat(rq, 14);
+  *clipped = (*out_i != ri) || (*out_q != rq);
+  *ideal_i = (double)pi / 16384.0;
+  *ideal_q = (double)pq / 16384.0;
+}
+
+/* Discriminator settings */
+void eqr_disc_decode(const struct tone_cal *tc, struct disc_cal *dc) {
+  dc->shift = (int)(tc->disc_shift & 63);
+  dc->centre_i = eqr_sext(tc->centre_i, 18);
+  dc->centre_q = eqr_sext(tc->centre_q, 18);
+  dc->rot_re = eqr_sext(tc->rot & 0xFFFF, 16);
+  dc->rot_im = eqr_sext(tc->rot >> 16, 16);
+
+  const uint32_t normals[3] = {tc->b01, tc->b02, tc->b12};
+  const uint32_t offsets[3] = {tc->e01, tc->e02, tc->e12};
+  for (int m = 0; m < 3; m++) {
+    dc->a[m] = eqr_sext(normals[m] & 0xFFFF, 16);
+    dc->b[m] = eqr_sext(normals[m] >> 16, 16);
+    dc->e[m] = eqr_sext(offsets[m], 20);
+  }
+
+  dc->guard = tc->guard & 0x1FFFFF;
+  dc->conf_lo = tc->conf_lo & 0x1FFFFF;
+  dc->conf_hi = tc->conf_hi & 0x1FFFFF;
+  dc->radius2 = ((uint64_t)(tc->radius2_hi & 0xFF) << 32) | tc->radius2_lo;
+}
+
+/* Pick the region from the boundary signs, rows in order */
+static int region(double s01, double s02, double s12, double *margin) {
+  if (s01 < 0 && s02 < 0) {
+    *margin = fmin(fabs(s01), fabs(s02));
+    return STATE_0;
+  }
+  if (s01 >= 0 && s12 < 0) {
+    *margin = fmin(fabs(s01), fabs(s12));
+    return STATE_1;
+  }
+  if (s02 >= 0 && s12 >= 0) {
+    *margin = fmin(fabs(s02), fabs(s12));
+    return STATE_LEAK;
+  }
+  *margin = 0;
+  return STATE_NONE;
+}
+
+static int confidence(double margin, const struct disc_cal *dc) {
+  if (margin >= (double)dc->conf_hi) return 3;
+  if (margin >= (double)dc->conf_lo) return 2;
+  if (margin >= (double)dc->guard) return 1;
+  return 0;
+}
+
+void eqr_discriminate(const struct disc_cal *dc, int64_t s_re, int64_t s_im, struct disc_out *out) {
+  /* Bit-true path */
+  int64_t zr = eqr_rnd(s_re, dc->shift);
+  int64_t zi = eqr_rnd(s_im, dc->shift);
+  int saturated = 0;
+  if (eqr_sat(zr, 18) != zr || eqr_sat(zi, 18) != zi) saturated = 1;
+  zr = eqr_sat(zr, 18);
+  zi = eqr_sat(zi, 18);
+
+  int64_t x = zr - dc->centre_i;
+  int64_t y = zi - dc->centre_q;
+  int64_t ur = eqr_rnd(dc->rot_re * x - dc->rot_im * y, 14);
+  int64_t vr = eqr_rnd(dc->rot_re * y + dc->rot_im * x, 14);
+  int64_t u = eqr_sat(ur, 20);
+  int64_t v = eqr_sat(vr, 20);
+  if (u != ur || v != vr) saturated = 1;
+
+  int64_t s_fixed[3];
+  for (int m = 0; m < 3; m++) s_fixed[m] = eqr_rnd(dc->a[m] * u + dc->b[m] * v, 15) + dc->e[m];
+  double fixed_margin;
+  out->fixed_state =
+      region((double)s_fixed[0], (double)s_fixed[1], (double)s_fixed[2], &fixed_margin);
+  out->fixed_conf = confidence(fixed_margin, dc);
+  out->fixed_flags = 0;
+  if (saturated) out->fixed_flags |= FLAG_SATURATED;
+  if (out->fixed_state == STATE_NONE || fixed_margin < (double)dc->guard)
+    out->fixed_flags |= FLAG_GUARD;
+  if ((uint64_t)(u * u + v * v) > dc->radius2) out->fixed_flags |= FLAG_OUTLIER;
+
+  /* Double-precision path from the exact sum */
+  double scale = ldexp(1.0, -dc->shift);
+  double xd = (double)s_re * scale - (double)dc->centre_i;
+  double yd = (double)s_im * scale - (double)dc->centre_q;
+  double ud = ((double)dc->rot_re * xd - (double)dc->rot_im * yd) / 16384.0;
+  double vd = ((double)dc->rot_re * yd + (double)dc->rot_im * xd) / 16384.0;
+  double sd[3];
+  for (int m = 0; m < 3; m++)
+    sd[m] = ((double)dc->a[m] * ud + (double)dc->b[m] * vd) / 32768.0 + (double)dc->e[m];
+  double margin;
+  out->state = region(sd[0], sd[1], sd[2], &margin);
+  out->margin = margin;
+  out->conf = confidence(margin, dc);
+  out->flags = out->fixed_flags & FLAG_SATURATED;
+  if (out->state == STATE_NONE || margin < (double)dc->guard) out->flags |= FLAG_GUARD;
+  double radius = ud * ud + vd * vd;
+  if (radius > (double)dc->radius2) out->flags |= FLAG_OUTLIER;
+
+  /* Tolerances from the fixed-point rounding steps */
+  double u_err = (fabs((double)dc->rot_re) + fabs((double)dc->rot_im)) / 16384.0 * 0.5 + 0.5;
+  double s_tol = 1.0;
+  for (int m = 0; m < 3; m++) {
+    double s_err = (fabs((double)dc->a[m]) + fabs((double)dc->b[m])) / 32768.0 * u_err + 0.5;
+    if (s_err + 1.0 > s_tol) s_tol = s_err + 1.0;
+  }
+  double r_tol = 2.0 * (fabs(ud) + fabs(vd)) * u_err + 2.0 * u_err * u_err + 1.0;
+
+  out->uncertain_flags = 0;
+  out->state_uncertain = margin < (double)dc->guard + s_tol;
+  out->conf_uncertain = fabs(margin - (double)dc->guard) <= s_tol ||
+                        fabs(margin - (double)dc->conf_lo) <= s_tol ||
+                        fabs(margin - (double)dc->conf_hi) <= s_tol;
+  if (fabs(margin - (double)dc->guard) <= s_tol) out->uncertain_flags |= FLAG_GUARD;
+  if (fabs(radius - (double)dc->radius2) <= r_tol) out->uncertain_flags |= FLAG_OUTLIER;
+
+  /* A clip in the design moves its point, so nothing but the clip is vouched for */
+  if (saturated) {
+    out->state_uncertain = 1;
+    out->conf_uncertain = 1;
+    out->uncertain_flags |= FLAG_GUARD | FLAG_OUTLIER;
+  }
+}
+
+/* Early-decision compare on the exact sum, 1 or 0 when decided, -1 otherwise */
+int eqr_early_compare(int64_t s_re, int lo, int hi, int thr_shift) {
+  int shift = thr_shift > 62 ? 62 : thr_shift;
+  int64_t floor_q = s_re >> shift;
+  int64_t ceil_q = -((-s_re) >> shift);
+  if (floor_q >= hi) return 1;
+  if (ceil_q <= lo) return 0;
+  return -1;
+}
+
+uint8_t eqr_crc8(unsigned byte) {
+  unsigned crc = 0xFF ^ (byte & 0xFF);
+  for (int i = 0; i < 8; i++) crc = (crc & 0x80) ? ((crc << 1) ^ 0x2F) : (crc << 1);
+  return (uint8_t)(crc & 0xFF);
+}

@@ -1,0 +1,97 @@
+/* Eder-QRS model result link */
+#include <stdio.h>
+#include <string.h>
+
+#include "eqr_model.h"
+
+void eqr_link_reset(void) {
+  eqr_m.tx_seq = 0;
+  eqr_m.frame_out_count = 0;
+  memset(eqr_m.rx, 0, sizeof(eqr_m.rx));
+}
+
+int eqr_frame(int seq, int state, int flagged) {
+  unsigned upper = ((unsigned)(seq & 15) << 4) | ((unsigned)(state & 3) << 2) |
+                   ((unsigned)(flagged & 1) << 1);
+  return (int)((upper << 8) | eqr_crc8(upper));
+}
+
+void eqr_link_send(int state, int flagged) {
+  if (eqr_m.frame_out_count >= FRAME_OUT_LIST) {
+    fprintf(stderr, "model: frame output list overflow\n");
+    return;
+  }
+  struct frame_out *out = &eqr_m.frame_out[eqr_m.frame_out_count++];
+  out->ts = (int64_t)(((uint64_t)eqr_m.ts + 2) & TS_MASK);
+  out->frame = eqr_frame(eqr_m.tx_seq, state, flagged);
+  eqr_m.tx_seq = (eqr_m.tx_seq + 1) & 15;
+}
+
+struct rx_port *eqr_link_port(int peer) { return &eqr_m.rx[peer]; }
+
+void eqr_link_pop(int peer) {
+  struct rx_port *port = &eqr_m.rx[peer];
+  if (port->count == 0) return;
+  memmove(&port->queue[0], &port->queue[1], sizeof(struct rx_entry) * (size_t)(port->count - 1));
+  port->count--;
+}
+
+static void clear_port(struct rx_port *port) { memset(port, 0, sizeof(*port)); }
+
+void eqr_link_enable(uint32_t old_mask, uint32_t new_mask) {
+  for (int p = 0; p < NUM_PEERS; p++) {
+    int was = (old_mask >> p) & 1;
+    int now = (new_mask >> p) & 1;
+    if (was != now) clear_port(&eqr_m.rx[p]);
+  }
+}
+
+void eqr_link_timebase(void) {
+  for (int p = 0; p < PEER_PORTS; p++) clear_port(&eqr_m.rx[p]);
+}
+
+static void receive(int peer, int data) {
+  struct rx_port *port = &eqr_m.rx[peer];
+  unsigned upper = ((unsigned)data >> 8) & 0xFF;
+  int seq = (data >> 12) & 15;
+
+  /* Check CRC */
+  if (eqr_crc8(upper) != (data & 0xFF)) {
+    port->pending_marks |= MARK_CRC;
+    eqr_event(eqr_m.tick, ERR_CRC, 1, IRQ_ERROR, 1);
+    return;
+  }
+
+  /* Check sequence */
+  if (!port->based) {
+    port->based = 1;
+    port->pending_marks = 0;
+  } else if (seq != ((port->last_seq + 1) & 15)) {
+    unsigned lost = (unsigned)((seq - port->last_seq - 1) & 15);
+    eqr_event(eqr_m.tick, ERR_LOST_FRAMES, lost, IRQ_ERROR, 1);
+    port->pending_marks |= MARK_LOSS;
+  }
+  port->last_seq = seq;
+
+  /* Enter the queue */
+  if (port->count >= RX_QUEUE_DEPTH) {
+    port->pending_marks |= MARK_LOSS;
+    eqr_event(eqr_m.tick, ERR_QUEUE_OVERFLOW, 1, IRQ_ERROR, 1);
+    return;
+  }
+  struct rx_entry *entry = &port->queue[port->count++];
+  entry->seq = seq;
+  entry->state = (data >> 10) & 3;
+  entry->flagged = (data >> 9) & 1;
+  entry->marks = port->pending_marks;
+  entry->arrival = eqr_m.ts;
+  entry->visible_tick = eqr_m.tick + 2;
+  port->pending_marks = 0;
+}
+
+void eqr_link_rx(const int *rx_valid, const int *rx_data) {
+  for (int p = 0; p < NUM_PEERS; p++) {
+    if (!((eqr_m.peer_enable >> p) & 1) || !rx_valid[p]) continue;
+    receive(p, rx_data[p] & 0xFFFF);
+  }
+}

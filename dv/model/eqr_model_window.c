@@ -1,0 +1,463 @@
+/* Eder-QRS model readout windows */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "eqr_model.h"
+
+#define ALL_IQ_TOL 0x7FFFFFFF
+
+static const uint64_t FIELD_STATE = 3ull << 24;
+static const uint64_t FIELD_CONF = 3ull << 26;
+static const uint64_t FIELD_CYCLE = 0x1FFull << 39;
+
+static uint64_t flag_field(unsigned flags) { return (uint64_t)(flags & 0x7FF) << 28; }
+
+struct window *eqr_window_at(int index) { return &eqr_m.windows[index % WINDOW_LIST]; }
+
+static int tone_count(unsigned tones) {
+  int count = 0;
+  for (int t = 0; t < NUM_TONES; t++) count += (tones >> t) & 1;
+  return count;
+}
+
+/* Walk the live windows in arm order */
+#define FOR_WINDOWS(var)                                                          \
+  for (int var##_i = 0, var = eqr_m.win_head; var##_i < eqr_m.win_count;          \
+       var##_i++, var = (eqr_m.win_head + var##_i) % WINDOW_LIST)
+
+void eqr_windows_reset(void) {
+  memset(eqr_m.windows, 0, sizeof(eqr_m.windows));
+  eqr_m.win_head = 0;
+  eqr_m.win_count = 0;
+  eqr_m.open_window = -1;
+  eqr_m.prev_end_valid = 0;
+  eqr_m.pending_count = 0;
+  eqr_m.null_waiting = 0;
+}
+
+/* Last sample of the newest armed window that is not null */
+static int previous_end(int64_t *end) {
+  for (int i = eqr_m.win_count - 1; i >= 0; i--) {
+    struct window *w = eqr_window_at(eqr_m.win_head + i);
+    if (w->arm_tick <= eqr_m.last_jump_tick) break;
+    if (w->status != WIN_NULL) {
+      *end = w->n0 + 4 * (int64_t)w->length - 1;
+      return 1;
+    }
+  }
+  *end = eqr_m.prev_end;
+  return eqr_m.prev_end_valid;
+}
+
+static void record_fields(struct window *w, int tone, uint64_t *beat0, uint64_t *beat1) {
+  const struct result *r = &w->tone[tone].res;
+  *beat0 = 1ull | ((uint64_t)tone << 4) | ((uint64_t)w->shot << 8) |
+           ((uint64_t)(r->state & 3) << 24) | ((uint64_t)(r->conf & 3) << 26) |
+           flag_field(r->flags) | ((uint64_t)(r->cycle & 0x1FF) << 39);
+  *beat1 = (uint64_t)(uint32_t)r->iq_i | ((uint64_t)(uint32_t)r->iq_q << 32);
+}
+
+int eqr_window_record(int index, int tone, uint64_t *beat0, uint64_t *beat1, uint64_t *mask0,
+                      int *iq_tol) {
+  struct window *w = eqr_window_at(index);
+  if (!w->tone[tone].res.valid) return 0;
+  record_fields(w, tone, beat0, beat1);
+  *mask0 = w->tone[tone].res.mask0;
+  *iq_tol = w->tone[tone].res.iq_tol;
+  return 1;
+}
+
+static void pending_add(int64_t tick, int index, int tone) {
+  if (eqr_m.pending_count >= PENDING_LIST) {
+    fprintf(stderr, "model: result pipeline list overflow\n");
+    return;
+  }
+  struct pending *p = &eqr_m.pending[eqr_m.pending_count++];
+  p->tick = tick;
+  p->window = index;
+  p->tone = tone;
+}
+
+/* Result statistics and the host events it causes */
+static void account_result(struct window *w, int tone, int64_t slot_tick) {
+  struct result *r = &w->tone[tone].res;
+  eqr_m.records_predicted++;
+
+  if (r->flags & FLAG_EARLY) {
+    if (eqr_m.early_count == eqr_m.early_alloc) {
+      eqr_m.early_alloc = eqr_m.early_alloc ? 2 * eqr_m.early_alloc : 1024;
+      eqr_m.early_cycles = realloc(eqr_m.early_cycles, sizeof(int) * eqr_m.early_alloc);
+    }
+    eqr_m.early_cycles[eqr_m.early_count++] = r->cycle;
+  }
+  if (r->state_checked) eqr_m.records_state_checked++;
+
+  if (w->status == WIN_NULL) return;
+  unsigned uncertain = (unsigned)(~(r->mask0 >> 28)) & 0x7FF;
+  if (uncertain & FLAG_OUTLIER)
+    eqr_counter_uncertain(ERR_OUTLIER);
+  else if (r->flags & FLAG_OUTLIER)
+    eqr_event(slot_tick, ERR_OUTLIER, 1, IRQ_ERROR, 0);
+  if (uncertain & FLAG_GUARD)
+    eqr_counter_uncertain(ERR_GUARD);
+  else if (r->flags & FLAG_GUARD)
+    eqr_event(slot_tick, ERR_GUARD, 1, IRQ_ERROR, 0);
+
+  /* Window flags count once, from the first result */
+  unsigned window_flags = r->flags & (FLAG_OVERRANGE | FLAG_GAP);
+  if (!w->counted) {
+    w->counted = 1;
+    w->counted_flags = window_flags;
+    if (uncertain & FLAG_OVERRANGE) eqr_counter_uncertain(ERR_OVERRANGE);
+    if (uncertain & FLAG_GAP) eqr_counter_uncertain(ERR_GAP);
+    if ((window_flags & FLAG_OVERRANGE) && !(uncertain & FLAG_OVERRANGE))
+      eqr_event(slot_tick, ERR_OVERRANGE, 1, IRQ_ERROR, 0);
+    if ((window_flags & FLAG_GAP) && !(uncertain & FLAG_GAP))
+      eqr_event(slot_tick, ERR_GAP, 1, IRQ_ERROR, 0);
+  } else if (window_flags != w->counted_flags) {
+    /* Results of one window disagree on OVERRANGE or GAP, so the count may differ */
+    if ((window_flags ^ w->counted_flags) & FLAG_OVERRANGE) eqr_counter_uncertain(ERR_OVERRANGE);
+    if ((window_flags ^ w->counted_flags) & FLAG_GAP) eqr_counter_uncertain(ERR_GAP);
+  }
+}
+
+/* Retire a window with zero IQ and its cause */
+static void make_null(int index, unsigned cause) {
+  struct window *w = eqr_window_at(index);
+  if (eqr_m.open_window == index) eqr_m.open_window = -1;
+  w->status = WIN_NULL;
+  w->null_cause = cause;
+  w->null_waiting = 1;
+  eqr_m.null_waiting++;
+  for (int t = 0; t < NUM_TONES; t++) {
+    if (!((w->tones >> t) & 1)) continue;
+    struct result *r = &w->tone[t].res;
+    memset(r, 0, sizeof(*r));
+    r->valid = 1;
+    r->state = STATE_NONE;
+    r->flags = cause;
+    r->mask0 = ~0ull;
+    r->iq_tol = 2;
+    w->tone[t].done = 1;
+    account_result(w, t, eqr_m.tick + 1);
+  }
+}
+
+int eqr_window_arm(int64_t trig_time, int offset, int length, unsigned tones, int capture,
+                   uint16_t shot) {
+  if (eqr_m.win_count >= WINDOW_LIST) {
+    fprintf(stderr, "model: window list overflow\n");
+    return -1;
+  }
+  int index = (eqr_m.win_head + eqr_m.win_count) % WINDOW_LIST;
+  struct window *w = eqr_window_at(index);
+  int64_t end;
+  int has_end = previous_end(&end);
+
+  memset(w, 0, sizeof(*w));
+  w->used = 1;
+  w->shot = shot;
+  w->tones = tones;
+  w->length = length;
+  w->capture = capture;
+  w->trig_time = trig_time;
+  w->arm_tick = eqr_m.tick;
+  w->n0 = 4 * (trig_time + (eqr_m.active.delay & 0xFF)) + offset + ((eqr_m.active.delay >> 8) & 3);
+  w->status = WIN_QUEUED;
+  w->results_left = tone_count(tones);
+  w->cal_uncertain = eqr_m.swap_apply_tick >= eqr_m.tick - 2 && eqr_m.swap_apply_tick >= 0;
+  eqr_m.win_count++;
+
+  if (has_end && w->n0 <= end) {
+    make_null(index, FLAG_COLLISION);
+    eqr_event(eqr_m.tick, ERR_COLLISION, 1, IRQ_ERROR, 1);
+  }
+  return index;
+}
+
+void eqr_window_discard(int index, unsigned cause) {
+  struct window *w = eqr_window_at(index);
+  if (w->status == WIN_QUEUED) make_null(index, cause);
+}
+
+void eqr_windows_timebase(void) {
+  FOR_WINDOWS(index) {
+    struct window *w = eqr_window_at(index);
+    if (w->status == WIN_QUEUED) make_null(index, FLAG_TIMEBASE);
+    if (w->status == WIN_OPEN) w->run_flags |= FLAG_TIMEBASE;
+  }
+  eqr_m.prev_end_valid = 0;
+}
+
+int eqr_windows_queued(void) {
+  int count = 0;
+  FOR_WINDOWS(index) {
+    if (eqr_window_at(index)->status == WIN_QUEUED) count++;
+  }
+  return count;
+}
+
+int eqr_windows_in_flight(void) {
+  FOR_WINDOWS(index) {
+    struct window *w = eqr_window_at(index);
+    if (w->status == WIN_QUEUED || w->status == WIN_OPEN) return 1;
+    if (w->delivered < tone_count(w->tones)) return 1;
+  }
+  return 0;
+}
+
+int eqr_shots_armed(void) {
+  int count = 0;
+  FOR_WINDOWS(index) {
+    struct window *w = eqr_window_at(index);
+    if (w->delivered < tone_count(w->tones)) count++;
+  }
+  return count;
+}
+
+/* Masks for a result whose arithmetic the model cannot follow */
+static void blind_result(struct result *r, int early_possible) {
+  r->mask0 &= ~(FIELD_STATE | FIELD_CONF | flag_field(FLAG_SATURATED | FLAG_OUTLIER | FLAG_GUARD));
+  if (early_possible)
+    r->mask0 &= ~(FIELD_CYCLE | flag_field(FLAG_EARLY | FLAG_OVERRANGE | FLAG_GAP));
+  r->iq_tol = ALL_IQ_TOL;
+  r->state_checked = 0;
+}
+
+static void finish_result(int index, int tone, int cycle, int early_state) {
+  struct window *w = eqr_window_at(index);
+  struct window_tone *wt = &w->tone[tone];
+  struct result *r = &wt->res;
+  const struct tone_cal *tc = &eqr_m.active.tone[tone];
+  int acc_shift = eqr_acc_w() - 32;
+
+  memset(r, 0, sizeof(*r));
+  r->valid = 1;
+  r->cycle = cycle;
+  r->iq_i = (int32_t)eqr_rnd(wt->s_re, acc_shift);
+  r->iq_q = (int32_t)eqr_rnd(wt->s_im, acc_shift);
+  r->flags = w->run_flags & (FLAG_OVERRANGE | FLAG_GAP | FLAG_TIMEBASE);
+  r->mask0 = ~0ull;
+  r->iq_tol = 2;
+
+  if (early_state >= 0) {
+    r->state = early_state;
+    r->conf = 3;
+    r->flags |= FLAG_EARLY;
+    r->slot_state = early_state;
+    r->slot_flags = r->flags;
+  } else {
+    struct disc_cal dc;
+    struct disc_out out;
+    eqr_disc_decode(tc, &dc);
+    eqr_discriminate(&dc, wt->s_re, wt->s_im, &out);
+    r->state = out.state;
+    r->conf = out.conf;
+    r->flags |= out.flags;
+    r->slot_state = out.fixed_state;
+    r->slot_flags = (r->flags & ~(FLAG_GUARD | FLAG_OUTLIER | FLAG_SATURATED)) | out.fixed_flags;
+    r->state_checked = !out.state_uncertain;
+    if (out.state_uncertain) r->mask0 &= ~FIELD_STATE;
+    if (out.conf_uncertain) r->mask0 &= ~FIELD_CONF;
+    r->mask0 &= ~flag_field(out.uncertain_flags);
+
+    /* Cross-check the fixed-point steps against the double-precision model */
+    int disagree = 0;
+    if (!out.state_uncertain && out.fixed_state != out.state) disagree = 1;
+    if (!out.conf_uncertain && out.fixed_conf != out.conf) disagree = 1;
+    unsigned both = (FLAG_GUARD | FLAG_OUTLIER) & ~out.uncertain_flags;
+    if ((out.fixed_flags & both) != (out.flags & both)) disagree = 1;
+    if (disagree) eqr_m.model_disagreements++;
+    if (r->slot_state != r->state || out.uncertain_flags || out.state_uncertain)
+      r->slot_uncertain = 1;
+  }
+
+  /* Ideal result from exact sine, cosine and correction */
+  if (!(r->flags & (FLAG_OVERRANGE | FLAG_TIMEBASE)) && !w->cal_uncertain && !w->kernel_unknown) {
+    double scale = ldexp(1.0, -acc_shift);
+    double ideal_i = floor(wt->s_ideal_re * scale + 0.5);
+    double ideal_q = floor(wt->s_ideal_im * scale + 0.5);
+    double dev = fmax(fabs(ideal_i - r->iq_i), fabs(ideal_q - r->iq_q));
+    if (dev > eqr_m.max_dev_ideal) eqr_m.max_dev_ideal = dev;
+  }
+
+  int early_possible = (tc->integ >> 16) & 1;
+  if (r->flags & FLAG_TIMEBASE) {
+    blind_result(r, early_possible);
+    r->slot_uncertain = 1;
+  }
+  if (w->cal_uncertain || w->kernel_unknown) {
+    blind_result(r, early_possible);
+    r->mask0 &= ~flag_field(FLAG_EARLY);
+    r->slot_uncertain = 1;
+  }
+
+  wt->done = 1;
+  wt->slot_tick = eqr_m.tick + RESULT_LATENCY;
+  w->results_left--;
+  pending_add(wt->slot_tick, index, tone);
+  account_result(w, tone, wt->slot_tick);
+}
+
+/* One window cycle is complete on this tick */
+static void finish_cycle(int index, int cycle) {
+  struct window *w = eqr_window_at(index);
+  for (int t = 0; t < NUM_TONES; t++) {
+    struct window_tone *wt = &w->tone[t];
+    if (!((w->tones >> t) & 1) || wt->done) continue;
+
+    const struct tone_cal *tc = &eqr_m.active.tone[t];
+    int bank = eqr_m.table_sel[t];
+    uint64_t entry = eqr_m.table[t][bank][cycle];
+    if (!eqr_m.table_known[t][bank][cycle]) w->kernel_unknown = 1;
+    int64_t w_re = eqr_sext(entry & 0xFFFF, 16);
+    int64_t w_im = eqr_sext((entry >> 16) & 0xFFFF, 16);
+    int lo = (int)eqr_sext((entry >> 32) & 0xFFFF, 16);
+    int hi = (int)eqr_sext((entry >> 48) & 0xFFFF, 16);
+
+    wt->s_re += w_re * wt->d_re - w_im * wt->d_im;
+    wt->s_im += w_re * wt->d_im + w_im * wt->d_re;
+    wt->s_ideal_re += (double)w_re * wt->d_ideal_re - (double)w_im * wt->d_ideal_im;
+    wt->s_ideal_im += (double)w_re * wt->d_ideal_im + (double)w_im * wt->d_ideal_re;
+    wt->d_re = wt->d_im = 0;
+    wt->d_ideal_re = wt->d_ideal_im = 0;
+
+    int early_en = (tc->integ >> 16) & 1;
+    int min_length = (int)(tc->integ & 0x3FF);
+    int thr_shift = (int)((tc->integ >> 10) & 63);
+    if (min_length < 1) min_length = 1;
+    int decided = -1;
+    if (early_en && cycle >= min_length - 1 && cycle < w->length - 1)
+      decided = eqr_early_compare(wt->s_re, lo, hi, thr_shift);
+
+    if (decided >= 0)
+      finish_result(index, t, cycle, decided);
+    else if (cycle == w->length - 1)
+      finish_result(index, t, cycle, -1);
+  }
+}
+
+static void feed_sample(int index, int64_t n, int corr_i, int corr_q, double ideal_i, double ideal_q,
+                        int missing, int overrange) {
+  struct window *w = eqr_window_at(index);
+  int cycle = (int)(w->pos / 4);
+
+  for (int t = 0; t < NUM_TONES; t++) {
+    struct window_tone *wt = &w->tone[t];
+    if (!((w->tones >> t) & 1) || wt->done) continue;
+
+    const struct tone_cal *tc = &eqr_m.active.tone[t];
+    uint32_t phi = (uint32_t)((uint64_t)tc->freq * (uint64_t)n + tc->phase);
+    int sin_v, cos_v;
+    eqr_nco(phi, &sin_v, &cos_v);
+    wt->d_re += (int64_t)corr_i * cos_v + (int64_t)corr_q * sin_v;
+    wt->d_im += (int64_t)corr_q * cos_v - (int64_t)corr_i * sin_v;
+
+    double angle = 2.0 * EQR_PI * (double)phi / 4294967296.0;
+    double cos_i = 32767.0 * cos(angle);
+    double sin_i = 32767.0 * sin(angle);
+    wt->d_ideal_re += ideal_i * cos_i + ideal_q * sin_i;
+    wt->d_ideal_im += ideal_q * cos_i - ideal_i * sin_i;
+  }
+
+  if (missing) w->run_flags |= FLAG_GAP;
+  if (overrange) w->run_flags |= FLAG_OVERRANGE;
+  w->pos++;
+
+  if (w->pos % 4 == 0) finish_cycle(index, cycle);
+  if (w->pos == 4 * (int64_t)w->length) {
+    w->status = WIN_CLOSED;
+    eqr_m.prev_end = w->n0 + 4 * (int64_t)w->length - 1;
+    eqr_m.prev_end_valid = 1;
+    eqr_m.open_window = -1;
+  }
+}
+
+/* Oldest queued window, if any */
+static int next_queued(void) {
+  FOR_WINDOWS(index) {
+    if (eqr_window_at(index)->status == WIN_QUEUED) return index;
+  }
+  return -1;
+}
+
+void eqr_adc_cycle(int adc_valid, const int *adc_i, const int *adc_q, int adc_ovr) {
+  int corr_i[LANES], corr_q[LANES], overrange[LANES];
+  double ideal_i[LANES], ideal_q[LANES];
+
+  for (int j = 0; j < LANES; j++) {
+    int clipped = 0;
+    eqr_correct(&eqr_m.active, (int)eqr_sext((uint64_t)adc_i[j], 12),
+                (int)eqr_sext((uint64_t)adc_q[j], 12), &corr_i[j], &corr_q[j], &clipped,
+                &ideal_i[j], &ideal_q[j]);
+    overrange[j] = adc_valid && (((adc_ovr >> j) & 1) || clipped);
+    if (!adc_valid) {
+      corr_i[j] = corr_q[j] = 0;
+      ideal_i[j] = ideal_q[j] = 0;
+    }
+  }
+
+  for (int j = 0; j < LANES; j++) {
+    int64_t n = 4 * eqr_m.ts + j;
+
+    if (eqr_m.open_window < 0) {
+      int index = next_queued();
+      if (index >= 0 && eqr_window_at(index)->n0 <= n) {
+        struct window *w = eqr_window_at(index);
+        if (w->n0 < n) fprintf(stderr, "model: window of shot %u opens late\n", w->shot);
+        w->status = WIN_OPEN;
+        w->open_tick = eqr_m.tick;
+        if (eqr_m.last_jump_tick >= 0 && eqr_m.tick - eqr_m.last_jump_tick <= 8)
+          w->run_flags |= FLAG_TIMEBASE;
+        eqr_m.open_window = index;
+      }
+    }
+
+    if (eqr_m.open_window >= 0)
+      feed_sample(eqr_m.open_window, n, corr_i[j], corr_q[j], ideal_i[j], ideal_q[j], !adc_valid,
+                  overrange[j]);
+  }
+}
+
+/* Deliver results that reach the slots on this tick */
+void eqr_windows_tick(void) {
+  for (int i = 0; i < eqr_m.pending_count;) {
+    struct pending *p = &eqr_m.pending[i];
+    if (p->tick > eqr_m.tick) {
+      i++;
+      continue;
+    }
+    struct window *w = eqr_window_at(p->window);
+    struct result *r = &w->tone[p->tone].res;
+    eqr_seq_slot_write(p->tone, w->shot, r->slot_state, r->slot_flags, r->slot_uncertain);
+    w->delivered++;
+    eqr_m.pending[i] = eqr_m.pending[--eqr_m.pending_count];
+  }
+
+  /* Null windows follow the window ahead of them */
+  if (eqr_m.null_waiting) {
+    int ahead_busy = 0;
+    FOR_WINDOWS(index) {
+      struct window *w = eqr_window_at(index);
+      if (w->null_waiting && !ahead_busy) {
+        for (int t = 0; t < NUM_TONES; t++)
+          if ((w->tones >> t) & 1) eqr_seq_slot_write(t, w->shot, STATE_NONE, w->null_cause, 0);
+        w->delivered = tone_count(w->tones);
+        w->null_waiting = 0;
+        eqr_m.null_waiting--;
+      }
+      if (w->delivered < tone_count(w->tones)) ahead_busy = 1;
+    }
+  }
+
+  /* Drop windows that are finished and fully sent */
+  while (eqr_m.win_count > 0) {
+    struct window *w = eqr_window_at(eqr_m.win_head);
+    if (w->status == WIN_QUEUED || w->status == WIN_OPEN) break;
+    if (w->delivered < tone_count(w->tones) || w->popped < tone_count(w->tones)) break;
+    eqr_m.win_head = (eqr_m.win_head + 1) % WINDOW_LIST;
+    eqr_m.win_count--;
+  }
+}
