@@ -19,7 +19,6 @@ package eqr_pkg;
 
   // Fixed sizes
   parameter int MAX_TONES = 8;
-  parameter int MAX_PEERS = 7;
   parameter int LANES = 4;
   parameter int TONE_W = 3;
   parameter int PEER_W = 3;
@@ -71,7 +70,6 @@ package eqr_pkg;
   parameter int RECFIFO_DEPTH = 256;
   parameter int RECORD_CREDITS = RECFIFO_DEPTH / 2;
   parameter int SHOT_CREDITS = 8;
-  parameter int CHUNK_BEATS = 32;
 
   // Result link
   parameter int FRAME_W = 16;
@@ -87,10 +85,13 @@ package eqr_pkg;
   parameter int NUM_ERR = 13;
 
   // Pipeline stages counted from the ADC port (stage 0)
+  // The bound checkers use these, so a lint of the design alone finds them unused
+  /* verilator lint_off UNUSEDPARAM */
   parameter int STAGE_CORR = 4;
   parameter int STAGE_DEMOD = 6;
   parameter int STAGE_INTEG = 8;
   parameter int STAGE_RESULT = 12;
+  /* verilator lint_on UNUSEDPARAM */
 
   // Assigned state
   typedef enum logic [1:0] {

@@ -6,7 +6,10 @@ module eqr_reset_sync (
     output logic rst_n_o
 );
 
+  // The synchronizer output is itself a flop and drives the asynchronous resets downstream
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Assert at once, release after two edges
   always_ff @(posedge clk or negedge rst_n_i) begin

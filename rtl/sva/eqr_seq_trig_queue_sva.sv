@@ -1,0 +1,65 @@
+// Trigger queue checker
+
+module eqr_seq_trig_queue_sva
+  import eqr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [       TS_W-1:0]           ts_i,
+    input logic                             core_queue_insert_i,
+    input logic                             core_queue_conflict,
+    input logic                             core_queue_discard_i,
+    input logic [TRIGQ_DEPTH-1:0]           entry_valid_q,
+    input logic [TRIGQ_DEPTH-1:0][TS_W-1:0] entry_time_q,
+    input logic                             pop,
+    input logic                             trig_valid
+);
+
+  logic checks_on_q;
+
+  // Hold the checks off in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on_q <= 1'b0;
+    end else begin
+      checks_on_q <= 1'b1;
+    end
+  end
+
+  // Keep valid entries a prefix sorted by rising time
+  for (genvar i = 0; i + 1 < TRIGQ_DEPTH; i++) begin : g_order
+    assert property (@(posedge clk) disable iff (!checks_on_q)
+        entry_valid_q[i+1] |-> entry_valid_q[i] && (entry_time_q[i] < entry_time_q[i+1]));
+  end
+
+  // No insert into a full queue or onto a taken time
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      core_queue_insert_i |-> !entry_valid_q[TRIGQ_DEPTH-1] && !core_queue_conflict);
+
+  // A released trigger is on the port in its own cycle
+  assert property (@(posedge clk) disable iff (!checks_on_q) pop ##1 (ts_i == $past(
+      ts_i
+  ) + TS_W'(1)) |-> trig_valid && (ts_i == $past(
+      entry_time_q[0]
+  )));
+
+  // Nothing leaves after a discard
+  assert property (@(posedge clk) disable iff (!checks_on_q) core_queue_discard_i |=> !trig_valid);
+
+  cover property (@(posedge clk) disable iff (!checks_on_q) entry_valid_q[TRIGQ_DEPTH-1]);
+
+endmodule
+
+bind eqr_seq_trig_queue eqr_seq_trig_queue_sva u_trig_queue_sva (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ts_i                (ts_i),
+    .core_queue_insert_i (core_queue_insert_i),
+    .core_queue_conflict (queue_core_conflict_o),
+    .core_queue_discard_i(core_queue_discard_i),
+    .entry_valid_q       (entry_valid_q),
+    .entry_time_q        (entry_time_q),
+    .pop                 (pop),
+    .trig_valid          (trig_o.valid)
+);
