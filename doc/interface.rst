@@ -257,7 +257,7 @@ The quarter-wave table holds 256 entries at bin centres:
 
    T[a] = round(32767 * sin(pi/2 * (a + 0.5) / 256)),  a = 0 .. 255
 
-with ordinary rounding to nearest. Its largest entry is 32766. Sine and
+with ordinary rounding to nearest. Its largest entry is 32767. Sine and
 cosine of the quadrant-zero angle are corrected to first order:
 
 .. code-block:: text
@@ -494,6 +494,12 @@ At a timebase jump the block:
   port set its sequence base again;
 * counts one timebase error.
 
+The jump is detected at the input register, so the discard and the abort take
+effect 2 cycles after the cycle of the jump. Triggers are compared with the
+timestamp on the port, so a trigger timed for one of those two cycles on the
+new timebase can still leave. Programs must expect a jump to cut a shot short
+and rerun it.
+
 Sequencer
 ---------
 
@@ -540,7 +546,8 @@ State
 
 START loads the program counter from START_PC and clears the general
 registers, repeat counters, BITS, LEAK, FLAGACC and LAST. TREF and RTIME are
-set to the current timestamp. The next shot id is kept across runs and can be
+set to the timestamp of the cycle after the one in which the START write
+completes. The next shot id is kept across runs and can be
 written by the host while the sequencer is not running.
 
 Instruction encoding
@@ -560,7 +567,8 @@ zero and are ignored.
      - all
    * - ``base``
      - [57:56]
-     - TRIG, MEASURE (0 TREF, 1 RTIME), SETREF (0 TREF, 1 RTIME, 2 now)
+     - TRIG, MEASURE (1 RTIME, otherwise TREF), SETREF (0 TREF, 1 RTIME,
+       2 or 3 now)
    * - ``channel``
      - [55:52]
      - TRIG, MEASURE
@@ -739,6 +747,10 @@ enabled tone and increments the next shot id (mod 2^16). A tone mask with a
 bit at or above NUM_TONES, an empty mask or a length outside 32 to MAX_WINDOW
 aborts with cause PROGRAM.
 
+There are 128 record credits, one per record the record FIFO can hold. A
+credit returns two cycles after the sink accepts the last beat of its record,
+and can be used by a MEASURE in that cycle.
+
 The minimum offset of a TRIG from RTIME that can be met right after a WAIT and
 BRANCH is 3 cycles.
 
@@ -753,8 +765,10 @@ can be predicted:
 * An instruction that does not stall or transfer control is followed by the
   next one in the next cycle.
 * After JUMP, a taken LOOP, or a BRANCH that does not directly follow a WAIT
-  and leaves the sequential order, the next instruction executes 2 cycles
-  later.
+  and whose next instruction is not the one after it, the next instruction
+  executes 2 cycles later.
+* A WAIT that is not followed by a BRANCH is followed in the cycle after it
+  completes.
 * A BRANCH that directly follows a WAIT executes in the WAIT's completion
   cycle, and its successor executes in the next cycle, but no earlier than 5
   cycles after the WAIT started.
@@ -780,8 +794,8 @@ cycle it checks, for every masked tone, the slot of s:
 
 A result that arrives in a cycle is seen by a WAIT in that same cycle. When
 every masked tone is ready, the WAIT completes: BITS and LEAK are loaded from
-the masked tones' states (unmasked bits are cleared), FLAGACC is set when any
-masked tone is flagged or LOST, LAST is updated for the masked tones, and RTIME
+the masked tones' states (unmasked bits are cleared), FLAGACC is set (and
+stays set until a BRANCH) when any masked tone is flagged or LOST, LAST is updated for the masked tones, and RTIME
 is set to the current timestamp. A mask with a bit at or above NUM_TONES
 aborts with cause PROGRAM.
 
@@ -1229,7 +1243,8 @@ The program can be accessed only while the sequencer is not running.
 Errors on the bus
 ^^^^^^^^^^^^^^^^^
 
-An access completes with ``pslverr`` high and changes nothing when:
+An access completes with ``pslverr`` high, returns zero and changes nothing
+when:
 
 * the address is not mapped, including a tone at or above NUM_TONES or a
   table entry at or above MAX_WINDOW;

@@ -38,6 +38,8 @@ void eqr_model_apb(int64_t ts, int write, int addr, uint32_t wdata, uint32_t *rd
                    int *check);
 void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, const int *adc_q,
                      int adc_ovr, const int *rx_valid, const int *rx_data);
+/* The sink accepted the last beat of a record in this cycle */
+void eqr_model_stream(int64_t ts, int record_done);
 
 /* Reference model: what the design must produce */
 int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int *iq_tol);

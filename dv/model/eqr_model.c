@@ -145,6 +145,10 @@ void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, cons
   eqr_m.ts_valid = 1;
   apply_events();
 
+  /* Return record credits two cycles after the sink took the record */
+  eqr_m.record_credits_used -= eqr_m.credit_return[eqr_m.tick & 3];
+  eqr_m.credit_return[eqr_m.tick & 3] = 0;
+
   if (jump) {
     eqr_m.last_jump_tick = eqr_m.tick;
     eqr_event(eqr_m.tick, ERR_TIMEBASE, 1, IRQ_ERROR, 1);
@@ -450,6 +454,11 @@ void eqr_model_apb(int64_t ts, int write, int addr, uint32_t wdata, uint32_t *rd
   }
 }
 
+void eqr_model_stream(int64_t ts, int record_done) {
+  (void)ts;
+  if (record_done) eqr_m.credit_return[(eqr_m.tick + 2) & 3] += record_done;
+}
+
 /* Outputs */
 int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int *iq_tol) {
   for (int i = 0; i < eqr_m.win_count; i++) {
@@ -462,7 +471,6 @@ int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int 
       if (!eqr_window_record(index, t, beat0, beat1, mask0, iq_tol)) return 0;
       w->popped++;
       eqr_m.records_popped++;
-      eqr_m.record_credits_used--;
       return 1;
     }
   }

@@ -307,6 +307,7 @@ struct model {
   int64_t prev_end;
   int prev_end_valid;
   int record_credits_used;
+  int credit_return[4];
 
   /* Link */
   int tx_seq;

@@ -122,7 +122,7 @@ static void abort_program(int cause) {
   eqr_event(eqr_m.tick, ERR_ABORTED, 1, IRQ_ERROR, 0);
   if (cause == CAUSE_LATE) eqr_event(eqr_m.tick, ERR_LATE, 1, IRQ_ERROR, 0);
   if (cause == CAUSE_ORDER) eqr_event(eqr_m.tick, ERR_ORDER, 1, IRQ_ERROR, 0);
-  discard_triggers(eqr_m.ts + 2, 0);
+  discard_triggers(eqr_m.ts + 1, 0);
 }
 
 void eqr_seq_start(int64_t tick) {
@@ -161,7 +161,7 @@ void eqr_seq_slot_write(int tone, uint16_t shot, int state, unsigned flags, int 
 }
 
 static int64_t trig_time(uint64_t inst) {
-  int64_t base = (F_BASE(inst) & 1) ? eqr_m.rtime : eqr_m.tref;
+  int64_t base = (F_BASE(inst) == 1) ? eqr_m.rtime : eqr_m.tref;
   return (int64_t)(((uint64_t)base + F_T(inst)) & TS_MASK);
 }
 
@@ -254,10 +254,8 @@ static void do_branch(uint64_t inst, int64_t wait_start) {
   unsigned counter = F_COUNTER(inst);
   unsigned next = NEXT_PC(eqr_m.pc);
   int aborted = 0;
-  int transfer = 0;
 
   if (eqr_m.flagacc) {
-    transfer = 1;
     unsigned policy = F_POLICY(inst);
     int repeat = (policy == 2 || policy == 3) && eqr_m.rep[counter] < F_LIMIT(inst);
     if (repeat) {
@@ -279,10 +277,7 @@ static void do_branch(uint64_t inst, int64_t wait_start) {
     else
       taken = masked == (F_VALUE(inst) & F_MASK(inst));
     eqr_m.rep[counter] = 0;
-    if (taken) {
-      next = F_TAKEN_TARGET(inst);
-      transfer = 1;
-    }
+    if (taken) next = F_TAKEN_TARGET(inst);
   }
 
   eqr_m.bits = eqr_m.leak = 0;
@@ -297,7 +292,7 @@ static void do_branch(uint64_t inst, int64_t wait_start) {
     next_tick = eqr_m.tick + 1;
     if (next_tick < wait_start + 5) next_tick = wait_start + 5;
   } else {
-    next_tick = eqr_m.tick + (transfer ? 2 : 1);
+    next_tick = eqr_m.tick + (next != NEXT_PC(eqr_m.pc) ? 2 : 1);
   }
   advance(next, next_tick);
 }
@@ -337,7 +332,7 @@ static int wait_tones(uint64_t inst) {
   if (uncertain) eqr_m.uncertain_branches++;
   eqr_m.bits = bits;
   eqr_m.leak = leak;
-  eqr_m.flagacc = flagged;
+  eqr_m.flagacc |= flagged;
   eqr_m.rtime = eqr_m.ts;
   return 1;
 }
@@ -360,7 +355,7 @@ static int wait_peer(uint64_t inst) {
 
   eqr_m.bits = head->state == STATE_1 ? 1 : 0;
   eqr_m.leak = head->state == STATE_LEAK ? 1 : 0;
-  eqr_m.flagacc = head->flagged || head->marks || ahead != 0;
+  eqr_m.flagacc |= head->flagged || head->marks || ahead != 0;
   eqr_m.rtime = eqr_m.ts;
   eqr_link_pop(peer);
   return 1;
@@ -526,7 +521,7 @@ void eqr_seq_cycle(void) {
       eqr_m.wait_started = 0;
       eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
       eqr_event(eqr_m.tick, -1, 0, IRQ_STOPPED, 0);
-      discard_triggers(eqr_m.ts + 2, 0);
+      discard_triggers(eqr_m.ts + 1, 0);
     }
   }
 }

@@ -1,0 +1,62 @@
+/* Eder-QRS scenarios and feedline model */
+#ifndef EQR_SCENARIOS_H
+#define EQR_SCENARIOS_H
+
+#include <stdint.h>
+
+#include "eqr_dpi.h"
+
+#ifndef EQR_NUM_TONES
+#define EQR_NUM_TONES 8
+#endif
+#ifndef EQR_MAX_WINDOW
+#define EQR_MAX_WINDOW 256
+#endif
+#ifndef EQR_NUM_PEERS
+#define EQR_NUM_PEERS 7
+#endif
+
+#define EQR_STIM_LANES 4
+#define EQR_STIM_PORTS 7
+#define EQR_STIM_TONES 8
+#define EQR_STIM_MAX_LATENCIES 4096
+
+/* Feedline and converter settings of one scenario */
+struct eqr_stim_config {
+  int64_t ts_start;
+  int tones;
+  uint32_t freq[EQR_STIM_TONES];
+  double amplitude[EQR_STIM_TONES];
+  double phase[EQR_STIM_TONES];
+  double leak_scale;
+  int readout_channel;
+  int feedback_channel;
+  int delay_cycles;
+  int delay_samples;
+  int pulse_cycles;
+  double noise_sigma;
+  double dc_i;
+  double dc_q;
+  double imbalance_gain;
+  double imbalance_phase;
+  double p_excited;
+  double p_leak;
+  double p_decay;
+  double saturation_fraction;
+  double gap_fraction;
+};
+
+/* Feedline model control, used by the scenarios */
+void eqr_stim_open(const struct eqr_stim_config *config, uint64_t seed);
+void eqr_stim_jump(int64_t ts);
+int eqr_stim_latencies(int *values, int capacity);
+void eqr_stim_counts(int *shots, int *saturated, int *gapped, int *decayed);
+
+/* Bench side of the scenarios beyond the fixed DPI interface */
+int eqr_scn_count(void);
+const char *eqr_scn_name(int index);
+int eqr_scn_strobe(void);
+int eqr_scn_cycle_limit(void);
+void eqr_scn_close(int records_seen, int *checks, int *failures);
+
+#endif

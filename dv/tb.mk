@@ -1,0 +1,61 @@
+# Top-level testbench build and run
+
+NUM_TONES ?= 8
+MAX_WINDOW ?= 256
+NUM_PEERS ?= 7
+TB_SEED ?= 1
+SCENARIO ?=
+
+TB_DIR := build/tb/t$(NUM_TONES)_w$(MAX_WINDOW)_p$(NUM_PEERS)
+TB_BIN := $(TB_DIR)/Veqr_tb
+TB_LIB := $(TB_DIR)/libeqr_dv.a
+TB_FILELISTS ?= rtl/eqr.f rtl/eqr_sva.f
+TB_DEFINES := -DEQR_NUM_TONES=$(NUM_TONES) -DEQR_MAX_WINDOW=$(MAX_WINDOW) -DEQR_NUM_PEERS=$(NUM_PEERS)
+
+TB_SV := \
+	dv/tb/eqr_tb_pkg.sv \
+	dv/tb/eqr_tb_if.sv \
+	dv/tb/eqr_tb_apb.sv \
+	dv/tb/eqr_tb_adc.sv \
+	dv/tb/eqr_tb_axis.sv \
+	dv/tb/eqr_tb_monitors.sv \
+	dv/tb/eqr_tb_scoreboard.sv \
+	dv/tb/eqr_tb.sv
+
+TB_C := \
+	dv/stim/eqr_stim.c \
+	dv/stim/eqr_scenarios.c \
+	$(filter-out dv/model/test_model.c,$(wildcard dv/model/eqr_model*.c))
+TB_OBJ := $(patsubst %.c,$(TB_DIR)/c/%.o,$(notdir $(TB_C)))
+TB_CFLAGS := -O2 -std=c11 -Wall -Isw -Idv/model -Idv/stim $(TB_DEFINES)
+
+TB_RTL := $(foreach list,$(wildcard $(TB_FILELISTS)),$(shell sed -e 's/\/\/.*//' -e '/^[[:space:]]*$$/d' $(list)))
+
+VERILATOR ?= verilator
+TB_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+	--timescale 1ns/1ps --top-module eqr_tb --Mdir $(TB_DIR)/obj -o ../Veqr_tb --build-jobs 0 \
+	$(TB_DEFINES) -CFLAGS -O2 -LDFLAGS -lm
+
+.PHONY: tb-build tb-test
+
+tb-build: $(TB_BIN)
+
+vpath %.c dv/stim dv/model
+
+$(TB_DIR)/c/%.o: %.c dv/model/eqr_dpi.h dv/stim/eqr_scenarios.h sw/eqr_regs.h
+	@mkdir -p $(dir $@)
+	gcc $(TB_CFLAGS) -c $< -o $@
+
+$(TB_LIB): $(TB_OBJ)
+	rm -f $@
+	ar rcs $@ $^
+
+$(TB_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_SV) $(TB_LIB)
+	@mkdir -p $(TB_DIR)
+	@# Verilator does not track the C library, so drop the old binary to force a relink
+	rm -f $@
+	$(VERILATOR) $(TB_VFLAGS) $(addprefix -f ,$(TB_FILELISTS)) $(TB_SV) $(abspath $(TB_LIB))
+
+tb-test: $(TB_BIN)
+	$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED) \
+		$(if $(SCENARIO),+scenario=$(SCENARIO))

@@ -1,0 +1,84 @@
+// AXI4-Stream sink
+
+package eqr_tb_axis_pkg;
+
+  import eqr_tb_pkg::*;
+
+  typedef struct packed {
+    logic [63:0] beat0;
+    logic [63:0] beat1;
+  } eqr_tb_record_t;
+
+  typedef struct packed {
+    logic [63:0] beat;
+    logic last;
+  } eqr_tb_capture_t;
+
+  class eqr_tb_axis;
+    virtual eqr_tb_if bus;
+    int ready_percent;
+    bit [31:0] random_state;
+    logic [63:0] packet[$];
+    eqr_tb_record_t records[$];
+    eqr_tb_capture_t captures[$];
+    int beats;
+    int stalls;
+
+    function new(virtual eqr_tb_if bus);
+      this.bus = bus;
+      ready_percent = 100;
+      random_state = 32'h0BAD_5EED;
+    endfunction
+
+    function void flush();
+      packet.delete();
+      records.delete();
+      captures.delete();
+    endfunction
+
+    function int draw_percent();
+      random_state = random_state * 32'd1664525 + 32'd1013904223;
+      return int'({16'h0, random_state[31:16]} % 32'd100);
+    endfunction
+
+    function void drive(bit in_reset);
+      bus.m_axis_tready = in_reset || draw_percent() < ready_percent;
+    endfunction
+
+    // Collect an accepted beat into a record or capture packet
+    function void sample ();
+      logic [63:0] data;
+      logic [ 3:0] kind;
+      if (!bus.m_axis_tvalid) return;
+      if (!bus.m_axis_tready) begin
+        stalls++;
+        return;
+      end
+      data = bus.m_axis_tdata;
+      beats++;
+      packet.push_back(data);
+      kind = packet[0][3:0];
+
+      if (kind == 4'd1) begin
+        if (packet.size() == 1 && bus.m_axis_tlast) begin
+          eqr_tb_log::error($sformatf("record header 0x%016h carries TLAST", data));
+          packet.delete();
+        end else if (packet.size() == 2) begin
+          if (!bus.m_axis_tlast)
+            eqr_tb_log::error($sformatf("record beat 1 0x%016h without TLAST", data));
+          records.push_back('{beat0: packet[0], beat1: packet[1]});
+          eqr_model_stream(0, 1);
+          packet.delete();
+        end
+      end else if (kind == 4'd2) begin
+        captures.push_back('{beat: data, last: bus.m_axis_tlast});
+        if (bus.m_axis_tlast) packet.delete();
+      end else begin
+        eqr_tb_log::error($sformatf(
+                          "stream beat 0x%016h starts a packet of unknown type %0d", data, kind));
+        if (bus.m_axis_tlast) packet.delete();
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,184 @@
+// Record and capture scoreboard
+
+package eqr_tb_scoreboard_pkg;
+
+  import eqr_tb_pkg::*;
+  import eqr_tb_axis_pkg::*;
+
+  typedef struct {
+    logic [63:0] beat0;
+    logic [63:0] beat1;
+    logic [63:0] mask0;
+    int tolerance;
+  } eqr_tb_expected_record_t;
+
+  class eqr_tb_scoreboard;
+    int num_tones;
+    eqr_tb_expected_record_t expected[$];
+    eqr_tb_capture_t expected_captures[$];
+    bit seen[int];
+    int records;
+    int compared;
+    int largest_deviation;
+    int unmatched_age;
+
+    localparam int UNMATCHED_LIMIT = 4000;
+
+    function new(int num_tones);
+      this.num_tones = num_tones;
+    endfunction
+
+    function void flush();
+      expected.delete();
+      expected_captures.delete();
+      seen.delete();
+      unmatched_age = 0;
+    endfunction
+
+    function bit empty(eqr_tb_axis sink);
+      return expected.size() == 0 && expected_captures.size() == 0 && sink.records.size() == 0 &&
+          sink.captures.size() == 0;
+    endfunction
+
+    // Check the fields the specification fixes regardless of the model
+    function void check_format(eqr_tb_record_t record);
+      int key;
+      logic [2:0] tone;
+      logic [15:0] shot;
+      tone = record.beat0[6:4];
+      shot = record.beat0[23:8];
+      key  = int'({shot, tone});
+      if (record.beat0[63:48] != 16'h0)
+        eqr_tb_log::error($sformatf("record 0x%016h has non-zero bits 63:48", record.beat0));
+      if (int'(tone) >= num_tones)
+        eqr_tb_log::error($sformatf("record 0x%016h names tone %0d", record.beat0, tone));
+      if (seen.exists(key))
+        eqr_tb_log::error($sformatf("duplicate record for shot %0d tone %0d", shot, tone));
+      seen[key] = 1'b1;
+    endfunction
+
+    function int deviation(logic [31:0] seen_value, logic [31:0] expected_value);
+      longint difference;
+      difference = longint'($signed(seen_value)) - longint'($signed(expected_value));
+      if (difference < 0) difference = -difference;
+      return difference > 64'sd1000000000 ? 1000000000 : int'(difference);
+    endfunction
+
+    function void compare(eqr_tb_record_t record, eqr_tb_expected_record_t item);
+      int error_i;
+      int error_q;
+      error_i = deviation(record.beat1[31:0], item.beat1[31:0]);
+      error_q = deviation(record.beat1[63:32], item.beat1[63:32]);
+      compared++;
+      if (error_i > largest_deviation) largest_deviation = error_i;
+      if (error_q > largest_deviation) largest_deviation = error_q;
+      if (((record.beat0 ^ item.beat0) & item.mask0) != 64'h0)
+        eqr_tb_log::error($sformatf(
+                          "record header 0x%016h, expected 0x%016h under mask 0x%016h",
+                          record.beat0,
+                          item.beat0,
+                          item.mask0
+                          ));
+      if (error_i > item.tolerance || error_q > item.tolerance)
+        eqr_tb_log::error($sformatf(
+                          "record 0x%016h IQ (%0d, %0d), expected (%0d, %0d) within %0d",
+                          record.beat0,
+                          $signed(
+                              record.beat1[31:0]
+                          ),
+                          $signed(
+                              record.beat1[63:32]
+                          ),
+                          $signed(
+                              item.beat1[31:0]
+                          ),
+                          $signed(
+                              item.beat1[63:32]
+                          ),
+                          item.tolerance
+                          ));
+    endfunction
+
+    function void check(eqr_tb_axis sink);
+      eqr_tb_expected_record_t item;
+      longint unsigned beat0;
+      longint unsigned beat1;
+      longint unsigned mask0;
+      longint unsigned beat;
+      int last;
+
+      // Collect predictions
+      while (eqr_model_pop_record(
+          beat0, beat1, mask0, item.tolerance
+      ) != 0) begin
+        item.beat0 = beat0;
+        item.beat1 = beat1;
+        item.mask0 = mask0;
+        expected.push_back(item);
+      end
+      while (eqr_model_pop_capture(
+          beat, last
+      ) != 0) begin
+        expected_captures.push_back('{beat: beat, last: last != 0});
+      end
+
+      // Compare in order
+      while (sink.records.size() > 0 && expected.size() > 0) begin
+        eqr_tb_record_t record;
+        record = sink.records.pop_front();
+        records++;
+        check_format(record);
+        compare(record, expected.pop_front());
+      end
+      while (sink.captures.size() > 0 && expected_captures.size() > 0) begin
+        eqr_tb_capture_t seen_beat;
+        eqr_tb_capture_t expected_beat;
+        seen_beat = sink.captures.pop_front();
+        expected_beat = expected_captures.pop_front();
+        if (seen_beat != expected_beat)
+          eqr_tb_log::error($sformatf(
+                            "capture beat 0x%016h last %0d, expected 0x%016h last %0d",
+                            seen_beat.beat,
+                            seen_beat.last,
+                            expected_beat.beat,
+                            expected_beat.last
+                            ));
+      end
+
+      // A design output that the model never predicts is an error
+      if (sink.records.size() > 0 || sink.captures.size() > 0) unmatched_age++;
+      else unmatched_age = 0;
+      if (unmatched_age > UNMATCHED_LIMIT) begin
+        report_unmatched(sink);
+        unmatched_age = 0;
+      end
+    endfunction
+
+    function void report_unmatched(eqr_tb_axis sink);
+      foreach (sink.records[index]) begin
+        eqr_tb_log::error($sformatf(
+                          "record 0x%016h 0x%016h was not predicted",
+                          sink.records[index].beat0,
+                          sink.records[index].beat1
+                          ));
+      end
+      if (sink.captures.size() > 0)
+        eqr_tb_log::error($sformatf("%0d capture beats were not predicted", sink.captures.size()));
+      records += sink.records.size();
+      sink.records.delete();
+      sink.captures.delete();
+    endfunction
+
+    function void report_missing();
+      foreach (expected[index]) begin
+        eqr_tb_log::error($sformatf("record 0x%016h expected but not seen", expected[index].beat0));
+      end
+      if (expected_captures.size() > 0)
+        eqr_tb_log::error($sformatf(
+                          "%0d capture beats expected but not seen", expected_captures.size()));
+      expected.delete();
+      expected_captures.delete();
+    endfunction
+  endclass
+
+endpackage
