@@ -1,0 +1,164 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and who read only the requirements and the plan. A second review of the
+plan followed later, also by reading alone, with nothing run. Every finding
+below that held is fixed in the specification and the design, and names the
+test or run that covers it. Where that test is not written yet, the table says
+so.
+
+Tests named ``tb:<name>`` are scenarios of the top-level testbench, run by
+``make tb-test``. ``integ-test``, ``nco-test`` and ``model-test`` are the unit
+and model tests of the same names.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Tables are loaded into the shadow bank and swapped, one register is
+       changed and the bank is swapped again. Every table flips back to a bank
+       that was never written, and shots are weighted with stale data.
+     - high
+     - Each tone's table keeps a written-since-swap bit, and a swap flips only
+       written tables.
+     - ``integ-test`` (partial swap); top-level test not written yet
+   * - R2
+     - A tone is idle for 65,535 shots and a MEASURE reuses shot id 0. A WAIT
+       matches the old tag at once and branches on a very old state.
+     - high
+     - Four result slots per tone, indexed by the low shot id bits. MEASURE
+       writes the id and clears valid, and a WAIT matches only a valid slot of
+       its own id.
+     - ``model-test``; top-level shot-id wrap test not written yet
+   * - R3
+     - A readout trigger is discarded by an abort or a host stop, but its
+       window still opens on an undriven feedline and yields noise records
+       with no flag.
+     - high
+     - MEASURE checks time and order before it arms. Windows whose trigger is
+       discarded become ABORTED null windows.
+     - ``tb:feedback`` (late abort); stop case not written yet
+   * - R4
+     - A conditional trigger after an early decision is earlier than a trigger
+       queued before it, so a strictly ordered queue aborts ordinary programs.
+     - high
+     - A 16-entry trigger queue sorted by time, rejecting only past times and
+       times already taken.
+     - Not written yet
+   * - R5
+     - WAIT, BRANCH and TRIG at one instruction per cycle with the program SRAM
+       access on a taken branch put the trigger at cycle 16 to 17, and a parity
+       branch over eight tones needs eight WAITs.
+     - high
+     - WAIT takes a tone mask. The BRANCH after a WAIT and its successors are
+       prefetched, so the trigger leaves 15 cycles after the last sample.
+     - ``tb:feedback``
+   * - R6
+     - The table peak rounds to 32768 and the corrected cosine near zero phase
+       wraps to -32768, so a band-edge tone demodulates as DC.
+     - high
+     - The corrected sine and cosine are limited to plus or minus 32767 in the
+       design and the model.
+     - ``nco-test`` (F = 2^31 and other cases)
+   * - R7
+     - Records take the whole stream at a 16-cycle window, so any stall is
+       never recovered and credits run out.
+     - medium
+     - The minimum window is 32 cycles, so records take at most half of the
+       stream.
+     - ``tb:backpressure``; minimum-window share test not written yet
+   * - R8
+     - The capture buffer is one row short for an unaligned window of full
+       length.
+     - medium
+     - The capture tap realigns samples to window cycles, so MAX_WINDOW rows
+       suffice.
+     - Not built yet (capture)
+   * - R9
+     - A reset leaves the expected peer sequence behind for ever, and one
+       result register per peer loses back-to-back frames.
+     - high
+     - An 8-deep receive queue per peer with arrival times. The first frame
+       after reset or enable sets the base.
+     - ``model-test`` (peer marks); top-level link test not written yet
+   * - R10
+     - A backward timebase jump strands queued windows, which block new
+       MEASUREs and later open undriven.
+     - high
+     - A jump retires every queued window as a TIMEBASE null window, discards
+       queued triggers and aborts with cause TIMEBASE.
+     - Not written yet
+   * - R11
+     - The flag accumulator is never cleared and a repeat counter that reached
+       its limit is never reset, so repeats cannot re-arm.
+     - high
+     - BRANCH clears the result bits and the accumulator, and a clean branch
+       or the DEFAULT or ABORT exit resets the counter.
+     - Not written yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - S1
+     - With shots 1 to 3 queued behind an open shot 0, MEASURE for shot 4
+       takes slot 0. Shot 0's result then sets valid, and a WAIT on shot 4
+       completes on shot 0's state with no flag.
+     - high
+     - A result carries its full shot id and is written only when it equals
+       the id in its slot.
+     - Not written yet
+   * - S2
+     - A peer's late frame from shot 7 arrives after shot 8's earliest time,
+       with a good CRC and a consecutive sequence number, and is consumed as
+       shot 8's result.
+     - high
+     - A peer WAIT names the expected sequence number. Older frames are
+       dropped, a newer one completes the WAIT flagged LOST.
+     - ``model-test``; top-level test not written yet
+   * - S3
+     - With identity correction, a constant input and phase 45 degrees, the
+       16-bit NCO and the rounded correction put the integrated IQ hundreds of
+       LSB away from an ideal double-precision result. A model that shares the
+       table hides it.
+     - high
+     - The model computes the ideal result besides the bit-true one and
+       reports the deviation. The design keeps the specified arithmetic, so
+       the 2 LSB target against the ideal result is missed and listed as a
+       known issue with its measured figure.
+     - ``tb:eight_tones`` (bit-true within 2 LSB, ideal deviation reported)
+   * - S4
+     - An early decision's partial sum is tested against boundaries calibrated
+       for the full window, so GUARD is set and every early decision takes the
+       flagged policy.
+     - medium
+     - An early result takes its state from the threshold compare, skips the
+       boundary, guard and radius tests, has confidence 3 and carries sample
+       flags only up to its decision cycle.
+     - ``integ-test``; top-level test not written yet
+   * - S5
+     - After a backward timebase jump an old peer frame passes as new, and a
+       new window is judged to collide with the window that ended before the
+       jump.
+     - high
+     - A jump empties every peer receive queue and forgets the previous
+       window's end.
+     - Not written yet
