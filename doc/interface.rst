@@ -384,7 +384,8 @@ boundary ``s_ij`` is positive on the side of state j. The state is:
 
 The rows are tried in order. A margin below ``guard`` (including NONE) sets
 GUARD. The confidence code is 3 when the margin is at least ``conf_hi``, 2 when
-it is at least ``conf_lo``, 1 when it is at least ``guard`` and 0 otherwise.
+it is at least ``conf_lo``, 1 when it is at least ``guard`` and 0 otherwise. A
+NONE result always has confidence 0.
 ``u * u + v * v > radius2`` sets OUTLIER. Any clipping in z, u or v sets
 SATURATED.
 

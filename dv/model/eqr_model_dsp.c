@@ -161,7 +161,7 @@ void eqr_discriminate(const struct disc_cal *dc, int64_t s_re, int64_t s_im, str
   double fixed_margin;
   out->fixed_state =
       region((double)s_fixed[0], (double)s_fixed[1], (double)s_fixed[2], &fixed_margin);
-  out->fixed_conf = confidence(fixed_margin, dc);
+  out->fixed_conf = out->fixed_state == STATE_NONE ? 0 : confidence(fixed_margin, dc);
   out->fixed_flags = 0;
   if (saturated) out->fixed_flags |= FLAG_SATURATED;
   if (out->fixed_state == STATE_NONE || fixed_margin < (double)dc->guard)
@@ -180,7 +180,7 @@ void eqr_discriminate(const struct disc_cal *dc, int64_t s_re, int64_t s_im, str
   double margin;
   out->state = region(sd[0], sd[1], sd[2], &margin);
   out->margin = margin;
-  out->conf = confidence(margin, dc);
+  out->conf = out->state == STATE_NONE ? 0 : confidence(margin, dc);
   out->flags = out->fixed_flags & FLAG_SATURATED;
   if (out->state == STATE_NONE || margin < (double)dc->guard) out->flags |= FLAG_GUARD;
   double radius = ud * ud + vd * vd;

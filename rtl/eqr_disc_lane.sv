@@ -1,0 +1,394 @@
+// Discriminator tone lane
+
+module eqr_disc_lane
+  import eqr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input cfg_disc_t  cfg_disc_i,
+    input integ_res_t integ_lane_res_s8_i,
+
+    output result_t lane_disc_result_s12_o,
+    output logic    lane_disc_busy_o
+);
+
+  localparam int X_W = Z_W + 1;
+  localparam int ROT_W = COEF_W + X_W + 1;
+  localparam int ROT_SHIFT = 14;
+  localparam int BND_W = COEF_W + UV_W + 1;
+  localparam int BND_SHIFT = 15;
+  localparam int RAD_W = RADIUS_W + 2;
+  localparam int MAG_W = S_W + 1;
+  localparam int BOUNDARIES = 3;
+  localparam int LEVELS = 3;
+
+  localparam logic [SHIFT_W-1:0] SHIFT_LIMIT = ACC_W[SHIFT_W-1:0];
+  localparam logic signed [OUT_W-1:0] OUT_MAX = {1'b0, {(OUT_W - 1) {1'b1}}};
+  localparam logic signed [X_W-1:0] Z_MAX = X_W'((1 <<< (Z_W - 1)) - 1);
+  localparam logic signed [X_W-1:0] Z_MIN = -Z_MAX - X_W'(1);
+  localparam logic signed [UV_W-1:0] UV_MAX = {1'b0, {(UV_W - 1) {1'b1}}};
+  localparam logic signed [UV_W-1:0] UV_MIN = -UV_MAX - UV_W'(1);
+
+  // Boundary and level order
+  localparam int B01 = 0;
+  localparam int B02 = 1;
+  localparam int B12 = 2;
+  localparam int LEVEL_GUARD = 0;
+  localparam int LEVEL_LO = 1;
+  localparam int LEVEL_HI = 2;
+
+  // Result identity carried down the lane
+  typedef struct packed {
+    logic              early;
+    logic              early_state;
+    logic [KIDX_W-1:0] index;
+    logic [SHOT_W-1:0] shot;
+    sflags_t           sflags;
+    cplx_out_t         iq;
+  } carry_t;
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0] floor_value;
+    logic                    round_up;
+  } rounded_t;
+
+  typedef struct packed {
+    logic signed [X_W-1:0] value;
+    logic                  clipped;
+  } centred_t;
+
+  typedef struct packed {
+    logic signed [UV_W-1:0] value;
+    logic                   clipped;
+  } rotated_t;
+
+  // Stage 9 signals
+  cplx_acc_t sum_s8;
+  logic valid_s9;
+  carry_t carry_s8;
+  carry_t carry_s9;
+  logic iq_re_clip_s8;
+  logic iq_im_clip_s8;
+  centred_t centred_re_s8;
+  centred_t centred_im_s8;
+  logic signed [X_W-1:0] x_s9;
+  logic signed [X_W-1:0] y_s9;
+  logic clip_s9;
+
+  // Stage 10 signals
+  logic valid_s10;
+  carry_t carry_s10;
+  // The low bits are dropped by the rounding shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ROT_W-1:0] rotation_u_s9;
+  logic signed [ROT_W-1:0] rotation_v_s9;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rotated_t rotated_u_s9;
+  rotated_t rotated_v_s9;
+  logic signed [UV_W-1:0] u_s10;
+  logic signed [UV_W-1:0] v_s10;
+  logic clip_s10;
+
+  // Stage 11 signals
+  logic valid_s11;
+  carry_t carry_s11;
+  logic signed [COEF_W-1:0] normal_a_s10[BOUNDARIES];
+  logic signed [COEF_W-1:0] normal_b_s10[BOUNDARIES];
+  logic signed [UV_W-1:0] offset_e_s10[BOUNDARIES];
+  logic signed [BND_W-1:0] boundary_sum_s10[BOUNDARIES];
+  logic signed [RAD_W-1:0] radius_slack_s10;
+  logic signed [S_W-1:0] distance_s11[BOUNDARIES];
+  logic outlier_s11;
+  logic clip_s11;
+
+  // Decision signals
+  logic [MARGIN_W-1:0] level_s11[LEVELS];
+  logic [LEVELS-1:0] at_least_s11[BOUNDARIES];
+  logic [LEVELS-1:0] margin_ok_s11;
+  logic [LEVELS-1:0] none_ok_s11;
+  state_e region_s11;
+  state_e state_s11;
+  logic [1:0] confidence_s11;
+  flags_t flags_s11;
+
+  // Round half up by a variable shift, as floor plus the first dropped bit
+  function automatic rounded_t round_shift(input logic signed [ACC_W-1:0] value,
+                                           input logic [SHIFT_W-1:0] shift);
+    logic [SHIFT_W-1:0] limited;
+    rounded_t result;
+    limited = (shift > SHIFT_LIMIT) ? SHIFT_LIMIT : shift;
+    result.floor_value = value >>> limited;
+    result.round_up = (limited != '0) && value[limited-SHIFT_W'(1'b1)];
+    return result;
+  endfunction
+
+  // Saturate to Z_W bits and subtract the centre in one carry chain
+  function automatic centred_t centre_point(input rounded_t point,
+                                            input logic signed [Z_W-1:0] centre);
+    logic fits;
+    logic at_max;
+    centred_t result;
+    fits = (&point.floor_value[ACC_W-1:Z_W-1]) || !(|point.floor_value[ACC_W-1:Z_W-1]);
+    at_max = fits && !point.floor_value[Z_W-1] && (&point.floor_value[Z_W-2:0]);
+    result.clipped = !fits || (at_max && point.round_up);
+    if (result.clipped) begin
+      result.value = (point.floor_value[ACC_W-1] ? Z_MIN : Z_MAX) - X_W'(centre);
+    end else begin
+      result.value = X_W'($signed(point.floor_value[Z_W-1:0])) + $signed(X_W'(point.round_up)) -
+          X_W'(centre);
+    end
+    return result;
+  endfunction
+
+  // Drop the rounding bits and saturate to UV_W bits
+  function automatic rotated_t clip_rotated(input logic signed [ROT_W-ROT_SHIFT-1:0] shifted);
+    rotated_t result;
+    result.clipped = !((&shifted[ROT_W-ROT_SHIFT-1:UV_W-1]) || !(|shifted[ROT_W-ROT_SHIFT-1:UV_W-1]));
+    if (result.clipped) begin
+      result.value = shifted[ROT_W-ROT_SHIFT-1] ? UV_MIN : UV_MAX;
+    end else begin
+      result.value = $signed(shifted[UV_W-1:0]);
+    end
+    return result;
+  endfunction
+
+  // Is |distance| at least the level, without forming the magnitude
+  function automatic logic magnitude_at_least(input logic signed [S_W-1:0] distance,
+                                              input logic [MARGIN_W-1:0] level);
+    logic signed [MAG_W-1:0] below;
+    logic signed [MAG_W-1:0] above;
+    below = MAG_W'(distance) + $signed(MAG_W'(level)) - MAG_W'(1);
+    above = MAG_W'(distance) - $signed(MAG_W'(level));
+    return distance[S_W-1] ? below[MAG_W-1] : !above[MAG_W-1];
+  endfunction
+
+  // Output rounding of the integrated IQ
+  assign sum_s8 = integ_lane_res_s8_i.sum;
+  assign carry_s8.early = integ_lane_res_s8_i.early;
+  assign carry_s8.early_state = integ_lane_res_s8_i.early_state;
+  assign carry_s8.index = integ_lane_res_s8_i.index;
+  assign carry_s8.shot = integ_lane_res_s8_i.shot;
+  assign carry_s8.sflags = integ_lane_res_s8_i.sflags;
+
+  always_comb begin
+    logic signed [OUT_W-1:0] floor_re;
+    logic signed [OUT_W-1:0] floor_im;
+    logic round_re;
+    logic round_im;
+    floor_re = $signed(sum_s8.re[ACC_W-1:OUT_SHIFT]);
+    floor_im = $signed(sum_s8.im[ACC_W-1:OUT_SHIFT]);
+    round_re = sum_s8.re[OUT_SHIFT-1];
+    round_im = sum_s8.im[OUT_SHIFT-1];
+    iq_re_clip_s8 = (floor_re == OUT_MAX) && round_re;
+    iq_im_clip_s8 = (floor_im == OUT_MAX) && round_im;
+    carry_s8.iq.re = iq_re_clip_s8 ? OUT_MAX : floor_re + $signed(OUT_W'(round_re));
+    carry_s8.iq.im = iq_im_clip_s8 ? OUT_MAX : floor_im + $signed(OUT_W'(round_im));
+  end
+
+  // Discriminator point, centred
+  assign centred_re_s8 = centre_point(
+      round_shift(sum_s8.re, cfg_disc_i.shift), cfg_disc_i.centre_i
+  );
+  assign centred_im_s8 = centre_point(
+      round_shift(sum_s8.im, cfg_disc_i.shift), cfg_disc_i.centre_q
+  );
+
+  // Stage 9 register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s9 <= 1'b0;
+    end else begin
+      valid_s9 <= integ_lane_res_s8_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_s9 <= '0;
+      x_s9     <= '0;
+      y_s9     <= '0;
+      clip_s9  <= 1'b0;
+    end else if (integ_lane_res_s8_i.valid) begin
+      carry_s9 <= carry_s8;
+      x_s9     <= centred_re_s8.value;
+      y_s9     <= centred_im_s8.value;
+      clip_s9  <= iq_re_clip_s8 || iq_im_clip_s8 || centred_re_s8.clipped || centred_im_s8.clipped;
+    end
+  end
+
+  // Rotate and scale, rounding constant inside the adder tree
+  assign rotation_u_s9 = ROT_W'(cfg_disc_i.rot_re) * ROT_W'(x_s9)
+      - ROT_W'(cfg_disc_i.rot_im) * ROT_W'(y_s9) + ROT_W'(1 << (ROT_SHIFT - 1));
+  assign rotation_v_s9 = ROT_W'(cfg_disc_i.rot_re) * ROT_W'(y_s9)
+      + ROT_W'(cfg_disc_i.rot_im) * ROT_W'(x_s9) + ROT_W'(1 << (ROT_SHIFT - 1));
+  assign rotated_u_s9 = clip_rotated($signed(rotation_u_s9[ROT_W-1:ROT_SHIFT]));
+  assign rotated_v_s9 = clip_rotated($signed(rotation_v_s9[ROT_W-1:ROT_SHIFT]));
+
+  // Stage 10 register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s10 <= 1'b0;
+    end else begin
+      valid_s10 <= valid_s9;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_s10 <= '0;
+      u_s10     <= '0;
+      v_s10     <= '0;
+      clip_s10  <= 1'b0;
+    end else if (valid_s9) begin
+      carry_s10 <= carry_s9;
+      u_s10     <= rotated_u_s9.value;
+      v_s10     <= rotated_v_s9.value;
+      clip_s10  <= clip_s9 || rotated_u_s9.clipped || rotated_v_s9.clipped;
+    end
+  end
+
+  // Boundary coefficients
+  assign normal_a_s10[B01] = cfg_disc_i.a01;
+  assign normal_b_s10[B01] = cfg_disc_i.b01;
+  assign offset_e_s10[B01] = cfg_disc_i.e01;
+  assign normal_a_s10[B02] = cfg_disc_i.a02;
+  assign normal_b_s10[B02] = cfg_disc_i.b02;
+  assign offset_e_s10[B02] = cfg_disc_i.e02;
+  assign normal_a_s10[B12] = cfg_disc_i.a12;
+  assign normal_b_s10[B12] = cfg_disc_i.b12;
+  assign offset_e_s10[B12] = cfg_disc_i.e12;
+
+  // Signed distances, rounding and offset inside one adder tree
+  for (genvar boundary = 0; boundary < BOUNDARIES; boundary++) begin : g_boundary
+    assign boundary_sum_s10[boundary] = BND_W'(normal_a_s10[boundary]) * BND_W'(u_s10)
+        + BND_W'(normal_b_s10[boundary]) * BND_W'(v_s10) + BND_W'(1 << (BND_SHIFT - 1))
+        + (BND_W'(offset_e_s10[boundary]) <<< BND_SHIFT);
+  end
+
+  // Radius test as one adder tree
+  assign radius_slack_s10 = $signed(
+      RAD_W'(cfg_disc_i.radius2)
+  ) - RAD_W'(u_s10) * RAD_W'(u_s10) - RAD_W'(v_s10) * RAD_W'(v_s10);
+
+  // Stage 11 register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s11 <= 1'b0;
+    end else begin
+      valid_s11 <= valid_s10;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_s11   <= '0;
+      outlier_s11 <= 1'b0;
+      clip_s11    <= 1'b0;
+      for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
+        distance_s11[boundary] <= '0;
+      end
+    end else if (valid_s10) begin
+      carry_s11   <= carry_s10;
+      outlier_s11 <= radius_slack_s10[RAD_W-1];
+      clip_s11    <= clip_s10;
+      for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
+        distance_s11[boundary] <= $signed(boundary_sum_s10[boundary][BND_W-1:BND_SHIFT]);
+      end
+    end
+  end
+
+  // Margin tests against each level, per boundary
+  assign level_s11[LEVEL_GUARD] = cfg_disc_i.guard;
+  assign level_s11[LEVEL_LO] = cfg_disc_i.conf_lo;
+  assign level_s11[LEVEL_HI] = cfg_disc_i.conf_hi;
+
+  always_comb begin
+    for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
+      for (int level = 0; level < LEVELS; level++) begin
+        at_least_s11[boundary][level] =
+            magnitude_at_least(distance_s11[boundary], level_s11[level]);
+      end
+    end
+    // A NONE point has margin 0, which still meets a level of 0
+    for (int level = 0; level < LEVELS; level++) begin
+      none_ok_s11[level] = (level_s11[level] == '0);
+    end
+  end
+
+  // Pick the region by the first matching row
+  always_comb begin
+    if (distance_s11[B01][S_W-1] && distance_s11[B02][S_W-1]) begin
+      region_s11 = STATE_0;
+      margin_ok_s11 = at_least_s11[B01] & at_least_s11[B02];
+    end else if (!distance_s11[B01][S_W-1] && distance_s11[B12][S_W-1]) begin
+      region_s11 = STATE_1;
+      margin_ok_s11 = at_least_s11[B01] & at_least_s11[B12];
+    end else if (!distance_s11[B02][S_W-1] && !distance_s11[B12][S_W-1]) begin
+      region_s11 = STATE_LEAK;
+      margin_ok_s11 = at_least_s11[B02] & at_least_s11[B12];
+    end else begin
+      region_s11 = STATE_NONE;
+      margin_ok_s11 = none_ok_s11;
+    end
+  end
+
+  // State, confidence and flags
+  always_comb begin
+    flags_s11 = '0;
+    flags_s11.overrange = carry_s11.sflags.overrange;
+    flags_s11.gap = carry_s11.sflags.gap;
+    flags_s11.timebase = carry_s11.sflags.timebase;
+    if (carry_s11.early) begin
+      state_s11 = carry_s11.early_state ? STATE_1 : STATE_0;
+      confidence_s11 = 2'd3;
+      flags_s11.early = 1'b1;
+    end else begin
+      state_s11 = region_s11;
+      if (region_s11 == STATE_NONE) begin
+        confidence_s11 = 2'd0;
+      end else if (margin_ok_s11[LEVEL_HI]) begin
+        confidence_s11 = 2'd3;
+      end else if (margin_ok_s11[LEVEL_LO]) begin
+        confidence_s11 = 2'd2;
+      end else if (margin_ok_s11[LEVEL_GUARD]) begin
+        confidence_s11 = 2'd1;
+      end else begin
+        confidence_s11 = 2'd0;
+      end
+      flags_s11.guard = (region_s11 == STATE_NONE) || !margin_ok_s11[LEVEL_GUARD];
+      flags_s11.outlier = outlier_s11;
+      flags_s11.saturated = clip_s11;
+    end
+  end
+
+  // Stage 12 result register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_disc_result_s12_o.valid <= 1'b0;
+    end else begin
+      lane_disc_result_s12_o.valid <= valid_s11;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_disc_result_s12_o.shot       <= '0;
+      lane_disc_result_s12_o.state      <= STATE_0;
+      lane_disc_result_s12_o.confidence <= '0;
+      lane_disc_result_s12_o.flags      <= '0;
+      lane_disc_result_s12_o.index      <= '0;
+      lane_disc_result_s12_o.iq         <= '0;
+    end else if (valid_s11) begin
+      lane_disc_result_s12_o.shot       <= carry_s11.shot;
+      lane_disc_result_s12_o.state      <= state_s11;
+      lane_disc_result_s12_o.confidence <= confidence_s11;
+      lane_disc_result_s12_o.flags      <= flags_s11;
+      lane_disc_result_s12_o.index      <= carry_s11.index;
+      lane_disc_result_s12_o.iq         <= carry_s11.iq;
+    end
+  end
+
+  assign lane_disc_busy_o = valid_s9 || valid_s10 || valid_s11 || lane_disc_result_s12_o.valid;
+
+endmodule

@@ -1,0 +1,111 @@
+// Discriminator checker
+
+module eqr_discriminator_sva
+  import eqr_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input integ_res_t [MAX_TONES-1:0] integ_disc_res_s8_i,
+    input result_t    [MAX_TONES-1:0] disc_result_s12_o,
+    input logic                       disc_busy_o,
+    input err_inc_t                   disc_err_o
+);
+
+  localparam int LATENCY = STAGE_RESULT - STAGE_INTEG;
+
+  logic checks_on_q;
+  logic [MAX_TONES-1:0] input_valid;
+  logic [MAX_TONES-1:0] outlier_valid;
+  logic [MAX_TONES-1:0] guard_valid;
+
+  // Start checking the cycle after reset. Using rst_n directly in disable iff
+  // makes Verilator report it as both a synchronous and an asynchronous net.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on_q <= 1'b0;
+    end else begin
+      checks_on_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int tone = 0; tone < MAX_TONES; tone++) begin
+      input_valid[tone]   = integ_disc_res_s8_i[tone].valid;
+      outlier_valid[tone] = disc_result_s12_o[tone].valid && disc_result_s12_o[tone].flags.outlier;
+      guard_valid[tone]   = disc_result_s12_o[tone].valid && disc_result_s12_o[tone].flags.guard;
+    end
+  end
+
+  a_busy :
+  assert property (@(posedge clk) disable iff (!checks_on_q) (|input_valid) |=> disc_busy_o);
+
+  a_error_counts :
+  assert property (@(posedge clk) disable iff (!checks_on_q) (int'(disc_err_o.outlier) == $countones(
+      outlier_valid
+  )) && (int'(disc_err_o.guard) == $countones(
+      guard_valid
+  )));
+
+  a_error_others_zero :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    {disc_err_o.capture_drop, disc_err_o.queue_overflow, disc_err_o.lost_frames, disc_err_o.crc,
+     disc_err_o.aborted, disc_err_o.order, disc_err_o.late, disc_err_o.collision,
+     disc_err_o.timebase, disc_err_o.gap, disc_err_o.overrange} == '0);
+
+  for (genvar tone = 0; tone < MAX_TONES; tone++) begin : g_tone
+    if (tone >= NUM_TONES) begin : g_absent
+      a_no_result :
+      assert property (@(posedge clk) disable iff (!checks_on_q) !disc_result_s12_o[tone].valid);
+    end else begin : g_present
+      // Fixed latency, one result per input
+      a_result_follows :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        integ_disc_res_s8_i[tone].valid |-> ##LATENCY disc_result_s12_o[tone].valid);
+
+      a_result_has_input :
+      assert property (@(posedge clk) disable iff (!checks_on_q) disc_result_s12_o[tone].valid |-> $past(
+          integ_disc_res_s8_i[tone].valid, LATENCY
+      ));
+
+      a_result_identity :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        disc_result_s12_o[tone].valid |->
+          (disc_result_s12_o[tone].shot == $past(
+          integ_disc_res_s8_i[tone].shot, LATENCY
+      )) && (disc_result_s12_o[tone].index == $past(
+          integ_disc_res_s8_i[tone].index, LATENCY
+      )) && (disc_result_s12_o[tone].flags.early == $past(
+          integ_disc_res_s8_i[tone].early, LATENCY
+      )));
+
+      // Early results skip the tests
+      a_early_result :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        disc_result_s12_o[tone].valid && disc_result_s12_o[tone].flags.early |->
+          (disc_result_s12_o[tone].confidence == 2'd3) && !disc_result_s12_o[tone].flags.guard
+          && !disc_result_s12_o[tone].flags.outlier && !disc_result_s12_o[tone].flags.saturated
+          && (disc_result_s12_o[tone].state inside {STATE_0, STATE_1}));
+
+      a_none_is_guarded :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        disc_result_s12_o[tone].valid && (disc_result_s12_o[tone].state == STATE_NONE) |->
+          disc_result_s12_o[tone].flags.guard);
+
+      a_own_flags_only :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        disc_result_s12_o[tone].valid |->
+          !(disc_result_s12_o[tone].flags.collision || disc_result_s12_o[tone].flags.aborted
+            || disc_result_s12_o[tone].flags.lost || disc_result_s12_o[tone].flags.link_crc));
+    end
+  end
+
+endmodule
+
+bind eqr_discriminator eqr_discriminator_sva u_discriminator_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .integ_disc_res_s8_i(integ_disc_res_s8_i),
+    .disc_result_s12_o  (disc_result_s12_o),
+    .disc_busy_o        (disc_busy_o),
+    .disc_err_o         (disc_err_o)
+);
