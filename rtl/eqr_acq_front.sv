@@ -1,0 +1,272 @@
+// Acquisition front
+
+module eqr_acq_front
+  import eqr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // ADC and timebase ports
+    input logic                        adc_valid_i,
+    input logic [LANES-1:0][ADC_W-1:0] adc_i_i,
+    input logic [LANES-1:0][ADC_W-1:0] adc_q_i,
+    input logic [LANES-1:0]            adc_ovr_i,
+    input logic [ TS_W-1:0]            ts_i,
+    input logic                        ts_sync_i,
+
+    // Active calibration
+    input cfg_front_t cfg_front_i,
+
+    // Window arm from the sequencer
+    input  win_desc_t              seq_acq_win_i,
+    input  logic                   seq_acq_win_valid_i,
+    output logic                   acq_seq_win_ready_o,
+    input  logic                   seq_acq_trig_left_valid_i,
+    input  logic      [SHOT_W-1:0] seq_acq_trig_left_shot_i,
+    input  logic                   seq_acq_flush_i,
+
+    // Corrected lanes and window control at stage 4
+    output logic      [TS_W-1:0] acq_demod_ts_s1_o,
+    output cs_lanes_t            acq_demod_lanes_s4_o,
+    output acq_ctrl_t            acq_demod_ctrl_s4_o,
+
+    // Null windows, timebase jumps and status
+    output null_evt_t acq_null_o,
+    output logic      acq_tb_jump_o,
+    output logic      acq_busy_o,
+    output err_inc_t  acq_err_o
+);
+
+  localparam int X_W = ADC_W + 1;
+  localparam int PROD_W = X_W + COEF_W;
+  localparam int SUM_W = PROD_W + 2;
+  localparam int ROUND_SHIFT = COEF_W - 2;
+  localparam int SHIFTED_W = SUM_W - ROUND_SHIFT;
+  localparam logic signed [SHIFTED_W-1:0] CS_MAX = SHIFTED_W'((1 << (CS_W - 1)) - 1);
+  localparam logic signed [SHIFTED_W-1:0] CS_MIN = -SHIFTED_W'(1 << (CS_W - 1));
+
+  function automatic logic [CS_W-1:0] saturate(input logic signed [SHIFTED_W-1:0] value);
+    logic [CS_W-1:0] result;
+    result = value[CS_W-1:0];
+    if (value > CS_MAX) begin
+      result = CS_MAX[CS_W-1:0];
+    end else if (value < CS_MIN) begin
+      result = CS_MIN[CS_W-1:0];
+    end
+    return result;
+  endfunction
+
+  // Stage 1
+  logic                                   live_s1;
+  logic                                   adc_valid_s1;
+  logic        [    LANES-1:0][ADC_W-1:0] adc_i_s1;
+  logic        [    LANES-1:0][ADC_W-1:0] adc_q_s1;
+  logic        [    LANES-1:0]            adc_ovr_s1;
+  logic        [     TS_W-1:0]            ts_s1;
+  // verilator lint_off UNUSEDSIGNAL
+  // Sync is registered with the other timebase inputs but not used, because a jump is found
+  // from the timestamp alone.
+  logic                                   ts_sync_s1;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [     TS_W-1:0]            ts_expect_q;
+  logic                                   ts_reference_q;
+  logic                                   tb_jump_s1;
+  acq_ctrl_t                              win_ctrl_s1;
+  logic                                   win_collision;
+  logic                                   win_busy;
+
+  // Stages 2 to 4
+  logic                                   live_s2;
+  logic                                   live_s3;
+  logic signed [      X_W-1:0]            corr_xi_s2      [LANES];
+  logic signed [      X_W-1:0]            corr_xq_s2      [LANES];
+  logic signed [   PROD_W-1:0]            corr_ii_s3      [LANES];
+  logic signed [   PROD_W-1:0]            corr_iq_s3      [LANES];
+  logic signed [   PROD_W-1:0]            corr_qi_s3      [LANES];
+  logic signed [   PROD_W-1:0]            corr_qq_s3      [LANES];
+  logic signed [SHIFTED_W-1:0]            corr_i_round    [LANES];
+  logic signed [SHIFTED_W-1:0]            corr_q_round    [LANES];
+  logic        [    LANES-1:0]            corr_clip;
+  acq_ctrl_t                              ctrl_s2;
+  acq_ctrl_t                              ctrl_s3;
+  acq_ctrl_t                              ctrl_s4;
+  cs_lanes_t                              lanes_s4;
+
+  // Window error counts
+  logic                                   err_overrange_q;
+  logic                                   err_gap_q;
+
+  // Register the ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_s1      <= 1'b0;
+      adc_valid_s1 <= 1'b0;
+      adc_i_s1     <= '0;
+      adc_q_s1     <= '0;
+      adc_ovr_s1   <= '0;
+      ts_s1        <= '0;
+      ts_sync_s1   <= 1'b0;
+    end else begin
+      live_s1      <= 1'b1;
+      adc_valid_s1 <= adc_valid_i;
+      adc_i_s1     <= adc_i_i;
+      adc_q_s1     <= adc_q_i;
+      adc_ovr_s1   <= adc_ovr_i;
+      ts_s1        <= ts_i;
+      ts_sync_s1   <= ts_sync_i;
+    end
+  end
+
+  assign acq_demod_ts_s1_o = ts_s1;
+
+  // Check timebase continuity
+  assign tb_jump_s1 = live_s1 && ts_reference_q && (ts_s1 != ts_expect_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_expect_q    <= '0;
+      ts_reference_q <= 1'b0;
+      acq_tb_jump_o  <= 1'b0;
+    end else begin
+      acq_tb_jump_o <= tb_jump_s1;
+      if (live_s1) begin
+        ts_expect_q    <= ts_s1 + TS_W'(1'b1);
+        ts_reference_q <= 1'b1;
+      end
+    end
+  end
+
+  // Window queue and lane control
+  eqr_acq_window u_window (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cfg_delay_cycles_i       (cfg_front_i.delay_cycles),
+      .cfg_delay_samples_i      (cfg_front_i.delay_samples),
+      .seq_acq_win_i            (seq_acq_win_i),
+      .seq_acq_win_valid_i      (seq_acq_win_valid_i),
+      .acq_seq_win_ready_o      (acq_seq_win_ready_o),
+      .seq_acq_trig_left_valid_i(seq_acq_trig_left_valid_i),
+      .seq_acq_trig_left_shot_i (seq_acq_trig_left_shot_i),
+      .seq_acq_flush_i          (seq_acq_flush_i),
+      .live_s1_i                (live_s1),
+      .ts_s1_i                  (ts_s1),
+      .tb_jump_s1_i             (tb_jump_s1),
+      .tb_jump_s2_i             (acq_tb_jump_o),
+      .win_ctrl_s1_o            (win_ctrl_s1),
+      .acq_null_o               (acq_null_o),
+      .win_collision_o          (win_collision),
+      .win_busy_o               (win_busy)
+  );
+
+  // Subtract DC and flag lanes. A missing sample enters as zero and its overrange bit is ignored.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_s2 <= 1'b0;
+      ctrl_s2 <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        corr_xi_s2[lane] <= '0;
+        corr_xq_s2[lane] <= '0;
+      end
+    end else if (live_s1) begin
+      live_s2                    <= 1'b1;
+      ctrl_s2                    <= win_ctrl_s1;
+      ctrl_s2.lo_flags.gap       <= !adc_valid_s1 && (win_ctrl_s1.lo_mask != '0);
+      ctrl_s2.hi_flags.gap       <= !adc_valid_s1 && (win_ctrl_s1.hi_mask != '0);
+      ctrl_s2.lo_flags.overrange <= adc_valid_s1 && ((adc_ovr_s1 & win_ctrl_s1.lo_mask) != '0);
+      ctrl_s2.hi_flags.overrange <= adc_valid_s1 && ((adc_ovr_s1 & win_ctrl_s1.hi_mask) != '0);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (adc_valid_s1) begin
+          corr_xi_s2[lane] <= X_W'(signed'(adc_i_s1[lane])) - X_W'(cfg_front_i.dc_i);
+          corr_xq_s2[lane] <= X_W'(signed'(adc_q_s1[lane])) - X_W'(cfg_front_i.dc_q);
+        end else begin
+          corr_xi_s2[lane] <= '0;
+          corr_xq_s2[lane] <= '0;
+        end
+      end
+    end
+  end
+
+  // Multiply by the correction matrix
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_s3 <= 1'b0;
+      ctrl_s3 <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        corr_ii_s3[lane] <= '0;
+        corr_iq_s3[lane] <= '0;
+        corr_qi_s3[lane] <= '0;
+        corr_qq_s3[lane] <= '0;
+      end
+    end else if (live_s2) begin
+      live_s3 <= 1'b1;
+      ctrl_s3 <= ctrl_s2;
+      for (int lane = 0; lane < LANES; lane++) begin
+        corr_ii_s3[lane] <= PROD_W'(cfg_front_i.m00) * PROD_W'(corr_xi_s2[lane]);
+        corr_iq_s3[lane] <= PROD_W'(cfg_front_i.m01) * PROD_W'(corr_xq_s2[lane]);
+        corr_qi_s3[lane] <= PROD_W'(cfg_front_i.m10) * PROD_W'(corr_xi_s2[lane]);
+        corr_qq_s3[lane] <= PROD_W'(cfg_front_i.m11) * PROD_W'(corr_xq_s2[lane]);
+      end
+    end
+  end
+
+  // Sum, round half up and saturate
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      corr_i_round[lane] = SHIFTED_W'((SUM_W'(corr_ii_s3[lane]) + SUM_W'(corr_iq_s3[lane])
+          + SUM_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
+      corr_q_round[lane] = SHIFTED_W'((SUM_W'(corr_qi_s3[lane]) + SUM_W'(corr_qq_s3[lane])
+          + SUM_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
+      corr_clip[lane] = corr_i_round[lane] > CS_MAX || corr_i_round[lane] < CS_MIN
+          || corr_q_round[lane] > CS_MAX || corr_q_round[lane] < CS_MIN;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lanes_s4 <= '0;
+      ctrl_s4  <= '0;
+    end else if (live_s3) begin
+      ctrl_s4 <= ctrl_s3;
+      ctrl_s4.lo_flags.overrange <= ctrl_s3.lo_flags.overrange
+          || ((corr_clip & ctrl_s3.lo_mask) != '0);
+      ctrl_s4.hi_flags.overrange <= ctrl_s3.hi_flags.overrange
+          || ((corr_clip & ctrl_s3.hi_mask) != '0);
+      for (int lane = 0; lane < LANES; lane++) begin
+        lanes_s4.sample_i[lane] <= saturate(corr_i_round[lane]);
+        lanes_s4.sample_q[lane] <= saturate(corr_q_round[lane]);
+      end
+    end
+  end
+
+  assign acq_demod_lanes_s4_o = lanes_s4;
+  assign acq_demod_ctrl_s4_o  = ctrl_s4;
+
+  // Count window flags as the last cycle leaves stage 4
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_overrange_q <= 1'b0;
+      err_gap_q       <= 1'b0;
+      acq_err_o       <= '0;
+    end else begin
+      acq_err_o           <= '0;
+      acq_err_o.timebase  <= ERR_INC_W'(tb_jump_s1);
+      acq_err_o.collision <= ERR_INC_W'(win_collision);
+      if (ctrl_s4.meta.valid && ctrl_s4.meta.last) begin
+        acq_err_o.overrange <= ERR_INC_W'(err_overrange_q || ctrl_s4.lo_flags.overrange);
+        acq_err_o.gap       <= ERR_INC_W'(err_gap_q || ctrl_s4.lo_flags.gap);
+        err_overrange_q     <= ctrl_s4.hi_flags.overrange;
+        err_gap_q           <= ctrl_s4.hi_flags.gap;
+      end else begin
+        err_overrange_q <= err_overrange_q || ctrl_s4.lo_flags.overrange
+            || ctrl_s4.hi_flags.overrange;
+        err_gap_q <= err_gap_q || ctrl_s4.lo_flags.gap || ctrl_s4.hi_flags.gap;
+      end
+    end
+  end
+
+  // Report activity for the bank swap
+  assign acq_busy_o = win_busy || (ctrl_s2.lo_mask != '0) || (ctrl_s2.hi_mask != '0)
+      || (ctrl_s3.lo_mask != '0) || (ctrl_s3.hi_mask != '0)
+      || (ctrl_s4.lo_mask != '0) || (ctrl_s4.hi_mask != '0);
+
+endmodule

@@ -1,0 +1,405 @@
+// Acquisition window queue
+
+module eqr_acq_window
+  import eqr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Cable delay of the active calibration
+    input logic [DELAY_W-1:0] cfg_delay_cycles_i,
+    input logic [        1:0] cfg_delay_samples_i,
+
+    // Window arm from the sequencer
+    input  win_desc_t              seq_acq_win_i,
+    input  logic                   seq_acq_win_valid_i,
+    output logic                   acq_seq_win_ready_o,
+    input  logic                   seq_acq_trig_left_valid_i,
+    input  logic      [SHOT_W-1:0] seq_acq_trig_left_shot_i,
+    input  logic                   seq_acq_flush_i,
+
+    // Timebase at stage 1
+    input logic            live_s1_i,
+    input logic [TS_W-1:0] ts_s1_i,
+    input logic            tb_jump_s1_i,
+    input logic            tb_jump_s2_i,
+
+    // Lane control of the ADC cycle at stage 1
+    output acq_ctrl_t win_ctrl_s1_o,
+
+    // Retired null windows and status
+    output null_evt_t acq_null_o,
+    output logic      win_collision_o,
+    output logic      win_busy_o
+);
+
+  localparam int PTR_W = $clog2(WINQ_DEPTH);
+  localparam int COUNT_W = PTR_W + 1;
+  localparam int JUMP_LOOKAHEAD = 8;
+
+  typedef struct packed {
+    logic [TS_W-1:0]  first_cycle;
+    logic [1:0]       first_lane;
+    logic [TS_W-1:0]  last_cycle;
+    logic [LEN_W-1:0] length;
+    win_tag_t         tag;
+    logic             left;
+    logic             is_null;
+    null_cause_t      cause;
+  } entry_t;
+
+  localparam null_cause_t CAUSE_COLLISION = '{timebase: 1'b0, aborted: 1'b0, collision: 1'b1};
+  localparam null_cause_t CAUSE_ABORTED = '{timebase: 1'b0, aborted: 1'b1, collision: 1'b0};
+  localparam null_cause_t CAUSE_TIMEBASE = '{timebase: 1'b1, aborted: 1'b0, collision: 1'b0};
+
+  // Lanes before the window boundary of an ADC cycle
+  function automatic logic [LANES-1:0] low_lanes(input logic [1:0] lane);
+    logic [LANES-1:0] mask;
+    mask = '1;
+    if (lane != 2'd0) begin
+      mask = (LANES'(1'b1) << lane) - LANES'(1'b1);
+    end
+    return mask;
+  endfunction
+
+  // Sample index of a window's last sample
+  function automatic logic [TS_W+1:0] last_sample(input logic [TS_W-1:0] last_cycle,
+                                                  input logic [1:0] first_lane);
+    return {last_cycle, first_lane - 2'd1};
+  endfunction
+
+  logic                           push;
+  logic                           arm_valid_a;
+  win_desc_t                      arm_desc_a;
+  logic                           arm_timebase_a;
+  logic                           arm_abort_a;
+  logic                           arm_left_a;
+  logic      [               2:0] arm_offset_sum_a;
+  logic      [          TS_W-1:0] arm_first_cycle_a;
+  logic      [          TS_W-1:0] arm_last_cycle_a;
+
+  logic                           arm_valid_b;
+  entry_t                         arm_entry_b;
+  logic                           arm_timebase_b;
+  logic                           arm_abort_b;
+  logic                           arm_left_now_b;
+  logic                           arm_collide_b;
+  logic                           arm_null_timebase_b;
+  logic                           arm_null_aborted_b;
+  logic                           arm_null_collision_b;
+  logic                           arm_real_b;
+  entry_t                         arm_resolved_b;
+
+  entry_t    [    WINQ_DEPTH-1:0] queue_q;
+  logic      [         PTR_W-1:0] queue_head_q;
+  logic      [       COUNT_W-1:0] queue_count_q;
+  logic      [       COUNT_W-1:0] queue_count_next;
+  logic      [         PTR_W-1:0] queue_tail;
+  logic      [    WINQ_DEPTH-1:0] queue_live;
+  logic      [    WINQ_DEPTH-1:0] queue_left_now;
+  logic      [    WINQ_DEPTH-1:0] queue_survives;
+  // verilator lint_off UNUSEDSIGNAL
+  // The head's trigger mark matters only to a flush, which reads every slot.
+  entry_t                         head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                           head_valid;
+  logic                           head_real;
+  logic                           head_due;
+  logic                           head_late;
+  logic                           head_can_open;
+  logic                           open_new;
+  logic                           retire;
+  logic                           pop;
+  logic                           ready_q;
+
+  logic                           stored_valid_q;
+  logic      [          TS_W+1:0] stored_last_q;
+  logic                           restore_valid;
+  logic      [          TS_W+1:0] restore_last;
+
+  logic                           open_q;
+  logic      [               1:0] open_lane_q;
+  logic      [         LEN_W-1:0] open_index_q;
+  logic      [         LEN_W-1:0] open_final_q;
+  win_tag_t                       open_tag_q;
+  logic                           open_timebase_q;
+  logic      [          TS_W-1:0] open_last_cycle_q;
+  logic                           open_timebase_now;
+  logic                           open_last;
+  logic      [         LANES-1:0] open_lo_mask;
+  logic      [         LANES-1:0] open_hi_mask;
+  logic      [         LANES-1:0] new_lo_mask;
+  logic      [         LANES-1:0] new_hi_mask;
+  logic                           new_timebase;
+  logic      [JUMP_LOOKAHEAD-1:0] jump_history_q;
+
+  // Accept a window
+  assign push                = seq_acq_win_valid_i && ready_q;
+  assign acq_seq_win_ready_o = ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_valid_a    <= 1'b0;
+      arm_desc_a     <= '0;
+      arm_timebase_a <= 1'b0;
+      arm_abort_a    <= 1'b0;
+    end else begin
+      arm_valid_a <= push;
+      if (push) begin
+        arm_desc_a     <= seq_acq_win_i;
+        arm_timebase_a <= tb_jump_s1_i || tb_jump_s2_i;
+        arm_abort_a    <= seq_acq_flush_i;
+      end
+    end
+  end
+
+  // Place the window in sample time. The delay is read one cycle after the push, so that a bank
+  // swap in the push cycle already applies to the window.
+  assign arm_offset_sum_a = {1'b0, arm_desc_a.offset} + {1'b0, cfg_delay_samples_i};
+  assign arm_first_cycle_a = arm_desc_a.time_ts + TS_W'(cfg_delay_cycles_i)
+      + TS_W'(arm_offset_sum_a[2]);
+  assign arm_last_cycle_a = arm_desc_a.time_ts + TS_W'(cfg_delay_cycles_i)
+      + TS_W'(arm_desc_a.length) + TS_W'(arm_offset_sum_a[2])
+      - TS_W'(arm_offset_sum_a[1:0] == 2'd0);
+  assign arm_left_a = seq_acq_trig_left_valid_i
+      && (arm_desc_a.tag.shot == seq_acq_trig_left_shot_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_valid_b    <= 1'b0;
+      arm_entry_b    <= '0;
+      arm_timebase_b <= 1'b0;
+      arm_abort_b    <= 1'b0;
+    end else begin
+      arm_valid_b <= arm_valid_a;
+      if (arm_valid_a) begin
+        arm_entry_b.first_cycle <= arm_first_cycle_a;
+        arm_entry_b.first_lane  <= arm_offset_sum_a[1:0];
+        arm_entry_b.last_cycle  <= arm_last_cycle_a;
+        arm_entry_b.length      <= arm_desc_a.length;
+        arm_entry_b.tag         <= arm_desc_a.tag;
+        arm_entry_b.left        <= arm_left_a;
+        arm_entry_b.is_null     <= 1'b0;
+        arm_entry_b.cause       <= '0;
+        arm_timebase_b          <= arm_timebase_a || tb_jump_s1_i;
+        arm_abort_b             <= arm_abort_a || seq_acq_flush_i;
+      end
+    end
+  end
+
+  // Resolve collision, abort and timebase
+  assign arm_left_now_b = seq_acq_trig_left_valid_i
+      && (arm_entry_b.tag.shot == seq_acq_trig_left_shot_i);
+  assign arm_collide_b = stored_valid_q
+      && ({arm_entry_b.first_cycle, arm_entry_b.first_lane} <= stored_last_q);
+  assign arm_null_timebase_b = arm_timebase_b || tb_jump_s1_i;
+  assign arm_null_aborted_b = !arm_null_timebase_b
+      && (arm_abort_b || (seq_acq_flush_i && !(arm_entry_b.left || arm_left_now_b)));
+  assign arm_null_collision_b = !arm_null_timebase_b && !arm_null_aborted_b && arm_collide_b;
+  assign arm_real_b = arm_valid_b
+      && !(arm_null_timebase_b || arm_null_aborted_b || arm_null_collision_b);
+
+  always_comb begin
+    arm_resolved_b = arm_entry_b;
+    arm_resolved_b.left = arm_entry_b.left || arm_left_now_b;
+    arm_resolved_b.is_null = !arm_real_b;
+    arm_resolved_b.cause = '{
+        timebase: arm_null_timebase_b,
+        aborted: arm_null_aborted_b,
+        collision: arm_null_collision_b
+    };
+  end
+
+  // Look at the queue head
+  assign head_valid = queue_count_q != '0;
+  assign head = queue_q[queue_head_q];
+  assign head_real = head_valid && !head.is_null;
+  assign head_due = head_real && live_s1_i && !tb_jump_s1_i && (head.first_cycle == ts_s1_i);
+  assign head_late = head_real && live_s1_i && !tb_jump_s1_i && (head.first_cycle < ts_s1_i);
+
+  // Continue the open window
+  assign open_last = open_q && (open_index_q == open_final_q);
+  assign open_timebase_now = open_timebase_q || tb_jump_s1_i;
+  assign open_lo_mask = open_q ? low_lanes(open_lane_q) : '0;
+  assign open_hi_mask = (open_q && !open_last && open_lane_q != 2'd0) ? ~low_lanes(
+      open_lane_q
+  ) : '0;
+
+  // Open the head window, behind the last lane of the open one. A head that cannot open on time
+  // (a window armed soon after a jump that meets one opened before it) retires as COLLISION.
+  assign head_can_open = !open_q
+      || (open_last && open_lane_q != 2'd0 && head.first_lane >= open_lane_q);
+  assign open_new = head_due && head_can_open;
+  assign retire = head_valid && (head.is_null || (head_due && !head_can_open) || head_late);
+  assign pop = open_new || retire;
+  assign new_timebase = |jump_history_q;
+  assign new_lo_mask = (open_new && head.first_lane == 2'd0) ? '1 : '0;
+  assign new_hi_mask = (open_new && head.first_lane != 2'd0) ? ~low_lanes(head.first_lane) : '0;
+
+  // Describe the lanes of this ADC cycle
+  always_comb begin
+    win_ctrl_s1_o = '0;
+    win_ctrl_s1_o.lo_mask = open_lo_mask | new_lo_mask;
+    win_ctrl_s1_o.hi_mask = open_hi_mask | new_hi_mask;
+    win_ctrl_s1_o.lo_flags.timebase = open_q ? open_timebase_now : (open_new && new_timebase
+        && head.first_lane == 2'd0);
+    win_ctrl_s1_o.hi_flags.timebase = (open_hi_mask != '0 && open_timebase_now)
+        || (new_hi_mask != '0 && new_timebase);
+    if (open_q) begin
+      win_ctrl_s1_o.meta.valid = 1'b1;
+      win_ctrl_s1_o.meta.first = open_index_q == '0;
+      win_ctrl_s1_o.meta.last  = open_last;
+      win_ctrl_s1_o.meta.index = open_index_q[KIDX_W-1:0];
+      win_ctrl_s1_o.meta.tag   = open_tag_q;
+    end else if (new_lo_mask != '0) begin
+      win_ctrl_s1_o.meta.valid = 1'b1;
+      win_ctrl_s1_o.meta.first = 1'b1;
+      win_ctrl_s1_o.meta.last  = head.length == LEN_W'(1'b1);
+      win_ctrl_s1_o.meta.index = '0;
+      win_ctrl_s1_o.meta.tag   = head.tag;
+    end
+  end
+
+  // Track the open window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q            <= 1'b0;
+      open_lane_q       <= '0;
+      open_index_q      <= '0;
+      open_final_q      <= '0;
+      open_tag_q        <= '0;
+      open_timebase_q   <= 1'b0;
+      open_last_cycle_q <= '0;
+    end else if (live_s1_i) begin
+      if (open_new) begin
+        open_q            <= !(head.first_lane == 2'd0 && head.length == LEN_W'(1'b1));
+        open_lane_q       <= head.first_lane;
+        open_index_q      <= (head.first_lane == 2'd0) ? LEN_W'(1'b1) : '0;
+        open_final_q      <= head.length - LEN_W'(1'b1);
+        open_tag_q        <= head.tag;
+        open_timebase_q   <= new_timebase;
+        open_last_cycle_q <= head.last_cycle;
+      end else if (open_last) begin
+        open_q <= 1'b0;
+      end else if (open_q) begin
+        open_index_q    <= open_index_q + LEN_W'(1'b1);
+        open_timebase_q <= open_timebase_now;
+      end
+    end
+  end
+
+  // Remember recent jumps for the NCO lookahead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jump_history_q <= '0;
+    end else if (live_s1_i) begin
+      jump_history_q <= {jump_history_q[JUMP_LOOKAHEAD-2:0], tb_jump_s1_i};
+    end
+  end
+
+  // Mark queued windows
+  assign queue_tail = queue_head_q + queue_count_q[PTR_W-1:0];
+
+  always_comb begin
+    for (int slot = 0; slot < WINQ_DEPTH; slot++) begin
+      logic [PTR_W-1:0] position;
+      position = PTR_W'(unsigned'(slot)) - queue_head_q;
+      queue_live[slot] = COUNT_W'(position) < queue_count_q;
+      queue_left_now[slot] = seq_acq_trig_left_valid_i
+          && (queue_q[slot].tag.shot == seq_acq_trig_left_shot_i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_q       <= '0;
+      queue_head_q  <= '0;
+      queue_count_q <= '0;
+    end else begin
+      for (int slot = 0; slot < WINQ_DEPTH; slot++) begin
+        if (queue_live[slot]) begin
+          queue_q[slot].left <= queue_q[slot].left || queue_left_now[slot];
+
+          // The head that opens this cycle has left, whatever else happens
+          if (!queue_q[slot].is_null && !(open_new && PTR_W'(unsigned'(slot)) == queue_head_q)) begin
+            if (tb_jump_s1_i) begin
+              queue_q[slot].is_null <= 1'b1;
+              queue_q[slot].cause   <= CAUSE_TIMEBASE;
+            end else if (seq_acq_flush_i && !(queue_q[slot].left || queue_left_now[slot])) begin
+              queue_q[slot].is_null <= 1'b1;
+              queue_q[slot].cause   <= CAUSE_ABORTED;
+            end
+          end
+        end
+      end
+      if (arm_valid_b) begin
+        queue_q[queue_tail] <= arm_resolved_b;
+      end
+      if (pop) begin
+        queue_head_q <= queue_head_q + PTR_W'(1'b1);
+      end
+      queue_count_q <= queue_count_next;
+    end
+  end
+
+  assign queue_count_next = queue_count_q + COUNT_W'(arm_valid_b) - COUNT_W'(pop);
+
+  // Count the arm pipeline against the queue depth
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= (queue_count_next + COUNT_W'(push) + COUNT_W'(arm_valid_a)) < COUNT_W'(unsigned'(WINQ_DEPTH));
+    end
+  end
+
+  // Retire null windows in queue order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_null_o <= '0;
+    end else begin
+      acq_null_o.valid <= retire;
+      if (retire) begin
+        acq_null_o.tag   <= head.tag;
+        acq_null_o.cause <= head.is_null ? head.cause : CAUSE_COLLISION;
+      end
+    end
+  end
+
+  assign win_collision_o = retire && (head.is_null ? head.cause.collision : 1'b1);
+
+  // Find the newest window a flush keeps
+  always_comb begin
+    restore_valid = open_q;
+    restore_last  = last_sample(open_last_cycle_q, open_lane_q);
+    for (int position = 0; position < WINQ_DEPTH; position++) begin
+      logic [PTR_W-1:0] slot;
+      slot = queue_head_q + PTR_W'(unsigned'(position));
+      queue_survives[position] = queue_live[slot] && !queue_q[slot].is_null
+          && (queue_q[slot].left || queue_left_now[slot] || (position == 0 && open_new));
+      if (queue_survives[position]) begin
+        restore_valid = 1'b1;
+        restore_last  = last_sample(queue_q[slot].last_cycle, queue_q[slot].first_lane);
+      end
+    end
+  end
+
+  // Keep the last sample of the newest real window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_valid_q <= 1'b0;
+      stored_last_q  <= '0;
+    end else if (tb_jump_s1_i) begin
+      stored_valid_q <= 1'b0;
+    end else if (arm_real_b) begin
+      stored_valid_q <= 1'b1;
+      stored_last_q  <= last_sample(arm_entry_b.last_cycle, arm_entry_b.first_lane);
+    end else if (seq_acq_flush_i) begin
+      stored_valid_q <= restore_valid;
+      stored_last_q  <= restore_last;
+    end
+  end
+
+  assign win_busy_o = head_valid || arm_valid_a || arm_valid_b || open_q;
+
+endmodule

@@ -1,0 +1,229 @@
+// Acquisition front checker
+
+module eqr_acq_front_sva
+  import eqr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   live_s1,
+    input logic                   adc_valid_s1,
+    input logic                   tb_jump_s1,
+    input logic                   acq_tb_jump,
+    input err_inc_t               acq_err,
+    input logic                   acq_busy,
+    input cs_lanes_t              lanes_s4,
+    input acq_ctrl_t              ctrl_s4,
+    input logic                   null_valid,
+    input null_cause_t            null_cause,
+    input logic        [TS_W-1:0] ts_s1,
+
+    input logic       win_valid,
+    input logic       win_ready,
+    input logic       push,
+    input logic       arm_valid_a,
+    input logic       arm_valid_b,
+    input logic       arm_real_b,
+    input logic       arm_collide_b,
+    input logic [2:0] queue_count,
+    input logic       head_valid,
+    input logic       head_null,
+    input logic       open_q,
+    input logic       open_last,
+    input logic       open_new,
+    input logic       retire,
+    input logic [7:0] jump_history
+);
+
+  localparam logic [2:0] DEPTH = 3'(unsigned'(WINQ_DEPTH));
+
+  logic       checking_q;
+  logic [7:0] pushed_q;
+  logic [7:0] left_q;
+  logic [2:0] outstanding;
+  logic       adc_valid_s2;
+  logic       adc_valid_s3;
+  logic       adc_valid_s4;
+
+  // Check from the first cycle after reset, because rst_n may only drive asynchronous resets
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checking_q <= 1'b0;
+    end else begin
+      checking_q <= 1'b1;
+    end
+  end
+
+  // Count windows in and out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q <= '0;
+      left_q   <= '0;
+    end else begin
+      pushed_q <= pushed_q + 8'(push);
+      left_q   <= left_q + 8'(open_new) + 8'(retire);
+    end
+  end
+
+  assign outstanding = queue_count + 3'(arm_valid_a) + 3'(arm_valid_b);
+
+  // Delay the sample valid to stage 4
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_valid_s2 <= 1'b0;
+      adc_valid_s3 <= 1'b0;
+      adc_valid_s4 <= 1'b0;
+    end else begin
+      adc_valid_s2 <= adc_valid_s1;
+      adc_valid_s3 <= adc_valid_s2;
+      adc_valid_s4 <= adc_valid_s3;
+    end
+  end
+
+  // Window handshake and queue depth
+  ready_tracks_depth :
+  assert property (@(posedge clk) disable iff (!checking_q) win_ready == (outstanding < DEPTH));
+
+  push_needs_ready :
+  assert property (@(posedge clk) disable iff (!checking_q) push == (win_valid && win_ready));
+
+  queue_within_depth :
+  assert property (@(posedge clk) disable iff (!checking_q) outstanding <= DEPTH);
+
+  every_window_leaves_once :
+  assert property (@(posedge clk) disable iff (!checking_q) (pushed_q - left_q) == 8'(outstanding));
+
+  one_leave_per_cycle :
+  assert property (@(posedge clk) disable iff (!checking_q) !(open_new && retire));
+
+  null_head_retires :
+  assert property (@(posedge clk) disable iff (!checking_q) (head_valid && head_null) |-> retire);
+
+  real_arm_never_collides :
+  assert property (@(posedge clk) disable iff (!checking_q) arm_real_b |-> !arm_collide_b);
+
+  // Open windows
+  open_after_previous_ends :
+  assert property (@(posedge clk) disable iff (!checking_q) open_new |-> (!open_q || open_last));
+
+  no_open_on_jump :
+  assert property (@(posedge clk) disable iff (!checking_q) tb_jump_s1 |-> !open_new);
+
+  jump_empties_queue :
+  assert property (@(posedge clk) disable iff (!checking_q) tb_jump_s1 ##1 head_valid |-> head_null);
+
+  lookahead_history_tracks_jumps :
+  assert property (@(posedge clk) disable iff (!checking_q) live_s1 |=> jump_history == {$past(
+      jump_history[6:0]
+  ), $past(
+      tb_jump_s1
+  )});
+
+  // Lane control at stage 4
+  masks_disjoint :
+  assert property (@(posedge clk) disable iff (!checking_q) (ctrl_s4.lo_mask & ctrl_s4.hi_mask) == '0);
+
+  lo_mask_shape :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    ctrl_s4.lo_mask inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111});
+
+  hi_mask_shape :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    ctrl_s4.hi_mask inside {4'b0000, 4'b1000, 4'b1100, 4'b1110});
+
+  meta_with_lo_lanes :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    ctrl_s4.meta.valid == (ctrl_s4.lo_mask != '0));
+
+  first_is_index_zero :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (ctrl_s4.meta.valid && ctrl_s4.meta.first) |-> (ctrl_s4.meta.index == '0));
+
+  window_cycles_in_order :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (ctrl_s4.meta.valid && !ctrl_s4.meta.last) |=>
+      (ctrl_s4.meta.valid && !ctrl_s4.meta.first
+        && ctrl_s4.meta.index == $past(
+      ctrl_s4.meta.index
+  ) + 1'b1 && ctrl_s4.meta.tag == $past(
+      ctrl_s4.meta.tag
+  )));
+
+  empty_mask_no_flags :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    ((ctrl_s4.lo_mask == '0) |-> (ctrl_s4.lo_flags == '0))
+    and ((ctrl_s4.hi_mask == '0) |-> (ctrl_s4.hi_flags == '0)));
+
+  missing_samples_zero :
+  assert property (@(posedge clk) disable iff (!checking_q) !adc_valid_s4 |-> (lanes_s4 == '0));
+
+  // Null windows, jumps and counters
+  null_has_one_cause :
+  assert property (@(posedge clk) disable iff (!checking_q) null_valid |-> $onehot(null_cause));
+
+  jump_counted :
+  assert property (@(posedge clk) disable iff (!checking_q) acq_err.timebase == ERR_INC_W'(acq_tb_jump));
+
+  collision_counted :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    acq_err.collision == ERR_INC_W'(null_valid && null_cause.collision));
+
+  window_flags_counted_at_end :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (acq_err.overrange != '0 || acq_err.gap != '0)
+      |-> (acq_err.overrange <= 1 && acq_err.gap <= 1 && $past(
+      ctrl_s4.meta.valid
+  ) && $past(
+      ctrl_s4.meta.last
+  )));
+
+  other_counters_zero :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    acq_err.guard == '0 && acq_err.outlier == '0 && acq_err.capture_drop == '0
+    && acq_err.queue_overflow == '0 && acq_err.lost_frames == '0 && acq_err.crc == '0
+    && acq_err.aborted == '0 && acq_err.order == '0 && acq_err.late == '0);
+
+  busy_while_queued :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (outstanding != '0 || open_q || ctrl_s4.lo_mask != '0 || ctrl_s4.hi_mask != '0)
+      |-> acq_busy);
+
+  timestamp_steps :
+  assert property (@(posedge clk) disable iff (!checking_q) (live_s1 && $past(
+      live_s1
+  ) && !tb_jump_s1) |-> ts_s1 == $past(
+      ts_s1
+  ) + 1'b1);
+
+endmodule
+
+bind eqr_acq_front eqr_acq_front_sva u_acq_front_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .live_s1      (live_s1),
+    .adc_valid_s1 (adc_valid_s1),
+    .tb_jump_s1   (tb_jump_s1),
+    .acq_tb_jump  (acq_tb_jump_o),
+    .acq_err      (acq_err_o),
+    .acq_busy     (acq_busy_o),
+    .lanes_s4     (lanes_s4),
+    .ctrl_s4      (ctrl_s4),
+    .null_valid   (acq_null_o.valid),
+    .null_cause   (acq_null_o.cause),
+    .ts_s1        (ts_s1),
+    .win_valid    (seq_acq_win_valid_i),
+    .win_ready    (acq_seq_win_ready_o),
+    .push         (u_window.push),
+    .arm_valid_a  (u_window.arm_valid_a),
+    .arm_valid_b  (u_window.arm_valid_b),
+    .arm_real_b   (u_window.arm_real_b),
+    .arm_collide_b(u_window.arm_collide_b),
+    .queue_count  (u_window.queue_count_q),
+    .head_valid   (u_window.head_valid),
+    .head_null    (u_window.head.is_null),
+    .open_q       (u_window.open_q),
+    .open_last    (u_window.open_last),
+    .open_new     (u_window.open_new),
+    .retire       (u_window.retire),
+    .jump_history (u_window.jump_history_q)
+);
