@@ -480,7 +480,12 @@ never opens on the feedline. A window becomes null when:
 * a timebase jump happens while it is queued (TIMEBASE).
 
 The previous window's end is forgotten at a timebase jump, so the first window
-armed after a jump never collides with a window from before it.
+armed after a jump is not judged against the windows before it. Only one
+window can be open, so a window whose first sample comes while a window from
+before the jump is still open is a COLLISION null window.
+
+An ADC overrange bit in a cycle with ``adc_valid_i`` low is ignored; those
+samples count as missing.
 
 Timebase jumps
 ^^^^^^^^^^^^^^
@@ -1219,7 +1224,8 @@ OUTLIER in one cycle add eight. They are at ``0x0180 + 4 i``:
      - GUARD
      - results with GUARD
 
-Window flags are counted once per window, from its first result.
+OVERRANGE and GAP are counted once per window, over all of its samples, 4
+cycles after its last sample was on the ADC port.
 
 Program and tables
 ^^^^^^^^^^^^^^^^^^

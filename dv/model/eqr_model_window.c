@@ -104,23 +104,6 @@ static void account_result(struct window *w, int tone, int64_t slot_tick) {
     eqr_counter_uncertain(ERR_GUARD);
   else if (r->flags & FLAG_GUARD)
     eqr_event(slot_tick, ERR_GUARD, 1, IRQ_ERROR, 0);
-
-  /* Window flags count once, from the first result */
-  unsigned window_flags = r->flags & (FLAG_OVERRANGE | FLAG_GAP);
-  if (!w->counted) {
-    w->counted = 1;
-    w->counted_flags = window_flags;
-    if (uncertain & FLAG_OVERRANGE) eqr_counter_uncertain(ERR_OVERRANGE);
-    if (uncertain & FLAG_GAP) eqr_counter_uncertain(ERR_GAP);
-    if ((window_flags & FLAG_OVERRANGE) && !(uncertain & FLAG_OVERRANGE))
-      eqr_event(slot_tick, ERR_OVERRANGE, 1, IRQ_ERROR, 0);
-    if ((window_flags & FLAG_GAP) && !(uncertain & FLAG_GAP))
-      eqr_event(slot_tick, ERR_GAP, 1, IRQ_ERROR, 0);
-  } else if (window_flags != w->counted_flags) {
-    /* Results of one window disagree on OVERRANGE or GAP, so the count may differ */
-    if ((window_flags ^ w->counted_flags) & FLAG_OVERRANGE) eqr_counter_uncertain(ERR_OVERRANGE);
-    if ((window_flags ^ w->counted_flags) & FLAG_GAP) eqr_counter_uncertain(ERR_GAP);
-  }
 }
 
 /* Retire a window with zero IQ and its cause */
@@ -368,6 +351,9 @@ static void feed_sample(int index, int64_t n, int corr_i, int corr_q, double ide
 
   if (w->pos % 4 == 0) finish_cycle(index, cycle);
   if (w->pos == 4 * (int64_t)w->length) {
+    /* Window flags count once, over all samples, when the last one leaves stage 4 */
+    if (w->run_flags & FLAG_OVERRANGE) eqr_event(eqr_m.tick + 4, ERR_OVERRANGE, 1, IRQ_ERROR, 0);
+    if (w->run_flags & FLAG_GAP) eqr_event(eqr_m.tick + 4, ERR_GAP, 1, IRQ_ERROR, 0);
     w->status = WIN_CLOSED;
     eqr_m.prev_end = w->n0 + 4 * (int64_t)w->length - 1;
     eqr_m.prev_end_valid = 1;
