@@ -1,0 +1,300 @@
+#!/usr/bin/env python3
+"""Mutant draw and run."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "ci"]
+
+# Files that hold no unit logic
+EXCLUDED = {
+    "eqr_pkg.sv",
+    "eqr_top.sv",
+    "eqr_ram_1p.sv",
+    "eqr_ram_2p.sv",
+    "eqr_reset_sync.sv",
+    "eqr_nco_table.sv",
+}
+
+# Unit of each file, by name prefix
+UNITS = [
+    ("eqr_acq", "front"),
+    ("eqr_nco", "demod"),
+    ("eqr_demod", "demod"),
+    ("eqr_integ", "integrator"),
+    ("eqr_disc", "discriminator"),
+    ("eqr_seq", "sequencer"),
+    ("eqr_host", "host"),
+    ("eqr_stream", "stream"),
+    ("eqr_link", "link"),
+]
+
+# Operators, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("ge-to-gt", r"(?<![<>=])>=", ">"),
+    ("gt-to-ge", r"(?<![-<>=])>(?![>=])", ">="),
+    ("lt-to-le", r"(?<![<])<(?![<=])", "<="),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-])-(?![-:>])", "+"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~", ""),
+]
+
+# Arithmetic datapath files; every other unit file is control logic
+DATAPATH_FILES = {
+    "eqr_acq_front.sv",
+    "eqr_nco.sv",
+    "eqr_demod.sv",
+    "eqr_integ_lane.sv",
+    "eqr_disc_lane.sv",
+}
+
+# Reduced build for mutant runs, to keep each rebuild short
+MUTANT_BUILD = ("2", "64", "1")
+
+# Default test of each unit's mutants
+UNIT_TESTS = {
+    "front": "tb:eight_tones",
+    "demod": "tb:eight_tones",
+    "integrator": "tb:eight_tones",
+    "discriminator": "tb:eight_tones",
+    "sequencer": "tb:feedback",
+    "host": "tb:registers",
+    "stream": "tb:backpressure",
+    "link": "tb:link",
+}
+
+
+def unit_of(name):
+    for prefix, unit in UNITS:
+        if name.startswith(prefix):
+            return unit
+    return None
+
+
+def strip_comment(text):
+    return text.split("//", 1)[0]
+
+
+def candidate(text):
+    code = strip_comment(text).strip()
+    if not code or code.startswith(("import", "module", "localparam", "parameter", "input", "output")):
+        return None
+    if code.startswith(("logic", "typedef", "assert", "cover", "assume", "bind", "`", "for ", "for(")):
+        return None
+    # Skip resets, declarations, list entries and constant part selects
+    if "rst_n" in code or code.endswith(",") or re.match(r"^\w+(\s*\[[^\]]*\])*\s+\w+\s*;", code):
+        return None
+    if re.match(r"^\w+_t\b", code):
+        return None
+    code = re.sub(r"\[[^\[\]]*\]", "[]", code)
+    # Skip the nonblocking assignment itself
+    body = re.sub(r"^[\w\[\]\.:\s'+-]*?<=", "", code, count=1)
+    for name, pattern, replacement in OPERATORS:
+        if re.search(pattern, body):
+            return name, pattern, replacement
+    return None
+
+
+def collect():
+    control, data = [], []
+    rtl = os.path.join(ROOT, "rtl")
+    for name in sorted(os.listdir(rtl)):
+        if not name.endswith(".sv") or name in EXCLUDED:
+            continue
+        unit = unit_of(name)
+        if unit is None:
+            continue
+        in_reset = False
+        with open(os.path.join(rtl, name)) as handle:
+            for number, text in enumerate(handle, 1):
+                code = strip_comment(text).strip()
+                # Skip reset branches
+                if re.match(r"^if \(!rst_n\)", code):
+                    in_reset = True
+                    continue
+                if in_reset:
+                    if code.startswith("end else") or code == "end":
+                        in_reset = False
+                    continue
+                found = candidate(text)
+                if found is None:
+                    continue
+                row = "\t".join([name, str(number), unit])
+                if name in DATAPATH_FILES:
+                    data.append(row)
+                else:
+                    control.append(row)
+    return control, data
+
+
+def shuf(rows, count, seed):
+    source = os.path.join(ROOT, "build", "mutants", "seed")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write((seed * 4096).encode())
+    result = subprocess.run(
+        ["shuf", "-n", str(count), "--random-source=" + source],
+        input="\n".join(rows) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def mutate(text, pattern, replacement):
+    code = strip_comment(text)
+    prefix = re.match(r"^[\w\[\]\.:\s'+-]*?<=", code)
+    start = prefix.end() if prefix else 0
+    # Leave bit and part selects alone
+    masked = re.sub(r"\[[^\[\]]*\]", lambda found: " " * len(found.group(0)), code)
+    match = re.compile(pattern).search(masked, start)
+    if match is None:
+        return None
+    return text[: match.start()] + replacement + text[match.end():]
+
+
+def draw(args):
+    if os.path.exists(TABLE) and not args.add:
+        print("mutants: table exists, rows are only added with --add")
+        return 1
+    control, data = collect()
+    print(f"mutants: {len(control)} control and {len(data)} data candidate lines")
+    picked = [(row, "control") for row in shuf(control, args.count // 2, args.seed)]
+    picked += [(row, "data") for row in shuf(data, args.count - args.count // 2, args.seed + "d")]
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            rows = list(csv.DictReader(handle, delimiter="\t"))
+    next_id = len(rows) + 1
+    for row, kind in picked:
+        name, number, unit = row.split("\t")
+        with open(os.path.join(ROOT, "rtl", name)) as handle:
+            text = handle.read().splitlines()[int(number) - 1]
+        operator, pattern, replacement = candidate(text)
+        new = mutate(text, pattern, replacement)
+        rows.append(
+            {
+                "id": f"M{next_id:02d}",
+                "unit": unit,
+                "file": "rtl/" + name,
+                "line": number,
+                "class": kind,
+                "operator": operator,
+                "old": text.strip(),
+                "new": new.strip(),
+                "test": UNIT_TESTS[unit],
+                "ci": "no",
+            }
+        )
+        next_id += 1
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"mutants: table has {len(rows)} rows")
+    return 0
+
+
+def run_one(row, jobs_root):
+    work = os.path.join(jobs_root, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ("rtl", "dv", "sw", "scripts", "syn", "Makefile"):
+        source = os.path.join(ROOT, item)
+        target = os.path.join(work, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, target)
+        else:
+            shutil.copy(source, target)
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    # Find the drawn line by its text, nearest to its recorded number
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return "gone"
+    index = min(matches, key=lambda candidate_index: abs(candidate_index + 1 - int(row["line"])))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    test = row["test"]
+    size = ["NUM_TONES=" + MUTANT_BUILD[0], "MAX_WINDOW=" + MUTANT_BUILD[1], "NUM_PEERS=" + MUTANT_BUILD[2]]
+    if test.startswith("tb:"):
+        build = ["make", "-C", work, "tb-build"] + size
+        command = ["make", "-C", work, "tb-test", "SCENARIO=" + test[3:]] + size
+    else:
+        build = ["make", "-C", work, test + "-build"] + size
+        command = ["make", "-C", work, test] + size
+    log = open(os.path.join(work, "mutant.log"), "w")
+    built = subprocess.run(build, stdout=log, stderr=subprocess.STDOUT)
+    if built.returncode != 0:
+        return "build-error"
+    try:
+        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=900)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    return "killed" if result.returncode != 0 else "survived"
+
+
+def run(args):
+    with open(TABLE) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    selected = [row for row in rows if (args.all or row["ci"] == "yes")]
+    if args.ids:
+        selected = [row for row in rows if row["id"] in args.ids.split(",")]
+    jobs_root = os.path.join(ROOT, "build", "mutants", "jobs")
+    print(f"mutants: running {len(selected)} mutants, {args.jobs} at a time")
+    failures = 0
+    passed = 0
+
+    def timed(row):
+        start = time.time()
+        return row, run_one(row, jobs_root), time.time() - start
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, spent in pool.map(timed, selected):
+            print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']} {outcome} ({spent:.0f} s)")
+            if outcome == "killed":
+                passed += 1
+            else:
+                failures += 1
+    print(f"{passed} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="eqr")
+    draw_parser.add_argument("--add", action="store_true")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--all", action="store_true")
+    run_parser.add_argument("--ids", default="")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
