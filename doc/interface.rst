@@ -915,7 +915,19 @@ Each enabled receive port checks every frame:
 * when the queue is full the frame is dropped, a queue overflow is counted and
   the next frame entering the queue is marked LOSS.
 
-Frames on a disabled port are ignored. Disabling a port empties its queue.
+A frame dropped at a full queue still sets the last sequence number, so the
+frame after it counts nothing lost but carries the LOSS mark. A frame dropped
+for its CRC does not, so the next good frame also counts it as lost. The first
+good frame after reset, enable or a jump clears any mark owed by frames
+dropped before it. A pop by the sequencer in the same cycle makes room in a
+full queue.
+
+A frame is taken only when its port is enabled both in the cycle it is on the
+port and in the next one. Frames on a disabled port are ignored, and disabling
+a port empties its queue one cycle later. A timebase jump empties the queues in
+the second cycle after the jump, together with the discard of the triggers.
+Frames on the ports up to that cycle are discarded, and the first frame after
+it sets a new base.
 
 Stream
 ------
