@@ -22,6 +22,7 @@ rtl/eqr_host.sv
 rtl/eqr_stream_queue.sv
 rtl/eqr_stream_fifo.sv
 rtl/eqr_stream_builder.sv
+rtl/eqr_stream_capture.sv
 rtl/eqr_stream.sv
 rtl/eqr_link.sv
 rtl/eqr_top.sv

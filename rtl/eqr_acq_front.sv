@@ -30,6 +30,9 @@ module eqr_acq_front
     output cs_lanes_t            acq_demod_lanes_s4_o,
     output acq_ctrl_t            acq_demod_ctrl_s4_o,
 
+    // Raw samples for capture, aligned with the lane control
+    output cap_tap_t acq_stream_tap_s4_o,
+
     // Null windows, timebase jumps and status
     output null_evt_t acq_null_o,
     output logic      acq_tb_jump_o,
@@ -72,6 +75,8 @@ module eqr_acq_front
   logic                                   ts_reference_q;
   logic                                   tb_jump_s1;
   acq_ctrl_t                              win_ctrl_s1;
+  cap_group_t                             win_cap_lo_s1;
+  cap_group_t                             win_cap_hi_s1;
   logic                                   win_collision;
   logic                                   win_busy;
 
@@ -91,6 +96,9 @@ module eqr_acq_front
   acq_ctrl_t                              ctrl_s3;
   acq_ctrl_t                              ctrl_s4;
   cs_lanes_t                              lanes_s4;
+  cap_tap_t                               tap_s2;
+  cap_tap_t                               tap_s3;
+  cap_tap_t                               tap_s4;
 
   // Window error counts
   logic                                   err_overrange_q;
@@ -153,6 +161,8 @@ module eqr_acq_front
       .tb_jump_s1_i             (tb_jump_s1),
       .tb_jump_s2_i             (acq_tb_jump_o),
       .win_ctrl_s1_o            (win_ctrl_s1),
+      .win_cap_lo_s1_o          (win_cap_lo_s1),
+      .win_cap_hi_s1_o          (win_cap_hi_s1),
       .acq_null_o               (acq_null_o),
       .win_collision_o          (win_collision),
       .win_busy_o               (win_busy)
@@ -240,6 +250,46 @@ module eqr_acq_front
 
   assign acq_demod_lanes_s4_o = lanes_s4;
   assign acq_demod_ctrl_s4_o  = ctrl_s4;
+
+  // Delay raw samples for capture. A missing sample is kept as zero with its overrange bit cleared.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_s2 <= '0;
+    end else if (live_s1) begin
+      tap_s2.lo <= win_cap_lo_s1;
+      tap_s2.hi <= win_cap_hi_s1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        tap_s2.sample[lane].missing <= !adc_valid_s1;
+        if (adc_valid_s1) begin
+          tap_s2.sample[lane].overrange <= adc_ovr_s1[lane];
+          tap_s2.sample[lane].q         <= adc_q_s1[lane];
+          tap_s2.sample[lane].i         <= adc_i_s1[lane];
+        end else begin
+          tap_s2.sample[lane].overrange <= 1'b0;
+          tap_s2.sample[lane].q         <= '0;
+          tap_s2.sample[lane].i         <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_s3 <= '0;
+    end else if (live_s2) begin
+      tap_s3 <= tap_s2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_s4 <= '0;
+    end else if (live_s3) begin
+      tap_s4 <= tap_s3;
+    end
+  end
+
+  assign acq_stream_tap_s4_o = tap_s4;
 
   // Count window flags as the last cycle leaves stage 4
   always_ff @(posedge clk or negedge rst_n) begin

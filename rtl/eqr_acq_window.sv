@@ -24,8 +24,10 @@ module eqr_acq_window
     input logic            tb_jump_s1_i,
     input logic            tb_jump_s2_i,
 
-    // Lane control of the ADC cycle at stage 1
-    output acq_ctrl_t win_ctrl_s1_o,
+    // Lane control and capture owners of the ADC cycle at stage 1
+    output acq_ctrl_t  win_ctrl_s1_o,
+    output cap_group_t win_cap_lo_s1_o,
+    output cap_group_t win_cap_hi_s1_o,
 
     // Retired null windows and status
     output null_evt_t acq_null_o,
@@ -113,6 +115,7 @@ module eqr_acq_window
   logic                           ready_q;
 
   logic                           stored_valid_q;
+  logic                           open_stale_q;
   logic      [          TS_W+1:0] stored_last_q;
   logic                           restore_valid;
   logic      [          TS_W+1:0] restore_last;
@@ -260,6 +263,44 @@ module eqr_acq_window
     end
   end
 
+  // Name the window and row of each lane group
+  always_comb begin
+    win_cap_lo_s1_o = '0;
+    win_cap_lo_s1_o.valid = win_ctrl_s1_o.meta.valid;
+    win_cap_lo_s1_o.first = !open_q && new_lo_mask != '0;
+    win_cap_lo_s1_o.last = win_ctrl_s1_o.meta.last;
+    win_cap_lo_s1_o.row = win_ctrl_s1_o.meta.index;
+    win_cap_lo_s1_o.column = open_q ? open_lane_q : 2'd0;
+    win_cap_lo_s1_o.capture = win_ctrl_s1_o.meta.tag.capture;
+    win_cap_lo_s1_o.shot = win_ctrl_s1_o.meta.tag.shot;
+
+    win_cap_hi_s1_o = '0;
+    if (new_hi_mask != '0) begin
+      win_cap_hi_s1_o.valid   = 1'b1;
+      win_cap_hi_s1_o.first   = 1'b1;
+      win_cap_hi_s1_o.column  = head.first_lane;
+      win_cap_hi_s1_o.capture = head.tag.capture;
+      win_cap_hi_s1_o.shot    = head.tag.shot;
+    end else if (open_hi_mask != '0) begin
+      win_cap_hi_s1_o.valid   = 1'b1;
+      win_cap_hi_s1_o.row     = open_index_q[KIDX_W-1:0] + KIDX_W'(1'b1);
+      win_cap_hi_s1_o.column  = open_lane_q;
+      win_cap_hi_s1_o.capture = open_tag_q.capture;
+      win_cap_hi_s1_o.shot    = open_tag_q.shot;
+    end
+  end
+
+  // Mark a window left open across a jump, whose end is in the old timebase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_stale_q <= 1'b0;
+    end else if (live_s1_i && open_new) begin
+      open_stale_q <= 1'b0;
+    end else if (tb_jump_s1_i && open_q) begin
+      open_stale_q <= 1'b1;
+    end
+  end
+
   // Track the open window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,7 +411,7 @@ module eqr_acq_window
 
   // Find the newest window a flush keeps
   always_comb begin
-    restore_valid = open_q;
+    restore_valid = open_q && !open_stale_q;
     restore_last  = last_sample(open_last_cycle_q, open_lane_q);
     for (int position = 0; position < WINQ_DEPTH; position++) begin
       logic [PTR_W-1:0] slot;

@@ -186,6 +186,32 @@ package eqr_pkg;
     wcyc_meta_t       meta;
   } acq_ctrl_t;
 
+  // Raw ADC sample kept for capture, in the bit order of a capture data beat
+  typedef struct packed {
+    logic             missing;
+    logic             overrange;
+    logic [ADC_W-1:0] q;
+    logic [ADC_W-1:0] i;
+  } raw_sample_t;
+
+  // Owner of one lane group of an ADC cycle. The column is n0 mod 4 of the owning window.
+  typedef struct packed {
+    logic              valid;
+    logic              first;
+    logic              last;
+    logic [KIDX_W-1:0] row;
+    logic [1:0]        column;
+    logic              capture;
+    logic [SHOT_W-1:0] shot;
+  } cap_group_t;
+
+  // Front to stream, capture tap of one ADC cycle at stage 4
+  typedef struct packed {
+    raw_sample_t [LANES-1:0] sample;
+    cap_group_t              lo;
+    cap_group_t              hi;
+  } cap_tap_t;
+
   // Demodulator to integrator, one window cycle at stage 6
   typedef struct packed {
     wcyc_meta_t meta;

@@ -14,6 +14,9 @@ module eqr_stream
     output logic                        stream_seq_shot_done_o,
     output err_inc_t                    stream_err_o,
 
+    // Capture tap from the front
+    input cap_tap_t acq_stream_tap_s4_i,
+
     // AXI4-Stream master
     output logic              m_axis_tvalid,
     input  logic              m_axis_tready,
@@ -37,6 +40,10 @@ module eqr_stream
   logic                 capture_arb_valid;
   logic    [AXIS_W-1:0] capture_arb_beat;
   logic                 capture_arb_last;
+  logic                 capture_arb_end;
+  logic                 arb_capture_ready;
+  logic                 arb_capture_done;
+  logic                 capture_drop;
 
   logic                 in_packet_q;
   source_e              packet_source_q;
@@ -46,6 +53,7 @@ module eqr_stream
   logic                 grant_last;
   logic                 axis_load;
   logic                 axis_record_q;
+  logic                 axis_capture_end_q;
   logic                 record_done_q;
 
   // Build records in shot and tone order
@@ -72,10 +80,19 @@ module eqr_stream
       .arb_fifo_ready_i    (arb_fifo_ready)
   );
 
-  // Capture source, idle until the capture engine is built
-  assign capture_arb_valid = 1'b0;
-  assign capture_arb_beat  = '0;
-  assign capture_arb_last  = 1'b0;
+  // Capture raw windows
+  eqr_stream_capture u_capture (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .acq_stream_tap_s4_i(acq_stream_tap_s4_i),
+      .capture_arb_valid_o(capture_arb_valid),
+      .capture_arb_beat_o (capture_arb_beat),
+      .capture_arb_last_o (capture_arb_last),
+      .capture_arb_end_o  (capture_arb_end),
+      .arb_capture_ready_i(arb_capture_ready),
+      .arb_capture_done_i (arb_capture_done),
+      .capture_drop_o     (capture_drop)
+  );
 
   // Switch sources only between packets, records first
   always_comb begin
@@ -102,6 +119,7 @@ module eqr_stream
 
   assign axis_load = grant_valid && (!m_axis_tvalid || m_axis_tready);
   assign arb_fifo_ready = axis_load && (grant == SOURCE_RECORD);
+  assign arb_capture_ready = axis_load && (grant == SOURCE_CAPTURE);
 
   // Hold the packet owner
   always_ff @(posedge clk or negedge rst_n) begin
@@ -118,14 +136,16 @@ module eqr_stream
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_axis_tvalid <= 1'b0;
-      m_axis_tdata  <= '0;
-      m_axis_tlast  <= 1'b0;
+      m_axis_tdata <= '0;
+      m_axis_tlast <= 1'b0;
       axis_record_q <= 1'b0;
+      axis_capture_end_q <= 1'b0;
     end else if (axis_load) begin
       m_axis_tvalid <= 1'b1;
-      m_axis_tdata  <= grant_beat;
-      m_axis_tlast  <= grant_last;
+      m_axis_tdata <= grant_beat;
+      m_axis_tlast <= grant_last;
       axis_record_q <= (grant == SOURCE_RECORD);
+      axis_capture_end_q <= (grant == SOURCE_CAPTURE) && capture_arb_end;
     end else if (m_axis_tready) begin
       m_axis_tvalid <= 1'b0;
     end
@@ -141,6 +161,14 @@ module eqr_stream
   end
 
   assign stream_seq_record_done_o = record_done_q;
-  assign stream_err_o = '0;
+
+  // Free the capture buffer when its last beat is accepted
+  assign arb_capture_done = m_axis_tvalid && m_axis_tready && axis_capture_end_q;
+
+  // Report dropped captures
+  always_comb begin
+    stream_err_o = '0;
+    stream_err_o.capture_drop = ERR_INC_W'(capture_drop);
+  end
 
 endmodule

@@ -65,6 +65,7 @@ module eqr_top
   logic        [        TS_W-1:0]    acq_demod_ts_s1;
   cs_lanes_t                         acq_demod_lanes_s4;
   acq_ctrl_t                         acq_demod_ctrl_s4;
+  cap_tap_t                          acq_stream_tap_s4;
   null_evt_t                         acq_null;
   logic                              acq_tb_jump;
   logic                              acq_busy;
@@ -192,6 +193,7 @@ module eqr_top
       .acq_demod_ts_s1_o        (acq_demod_ts_s1),
       .acq_demod_lanes_s4_o     (acq_demod_lanes_s4),
       .acq_demod_ctrl_s4_o      (acq_demod_ctrl_s4),
+      .acq_stream_tap_s4_o      (acq_stream_tap_s4),
       .acq_null_o               (acq_null),
       .acq_tb_jump_o            (acq_tb_jump),
       .acq_busy_o               (acq_busy),
@@ -283,6 +285,7 @@ module eqr_top
       .stream_seq_record_done_o(stream_seq_record_done),
       .stream_seq_shot_done_o  (stream_seq_shot_done),
       .stream_err_o            (stream_err),
+      .acq_stream_tap_s4_i     (acq_stream_tap_s4),
       .m_axis_tvalid           (m_axis_tvalid),
       .m_axis_tready           (m_axis_tready),
       .m_axis_tdata            (m_axis_tdata),

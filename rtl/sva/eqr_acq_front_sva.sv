@@ -18,6 +18,11 @@ module eqr_acq_front_sva
     input null_cause_t            null_cause,
     input logic        [TS_W-1:0] ts_s1,
 
+    input logic     [LANES-1:0][ADC_W-1:0] adc_i_s1,
+    input logic     [LANES-1:0][ADC_W-1:0] adc_q_s1,
+    input logic     [LANES-1:0]            adc_ovr_s1,
+    input cap_tap_t                        tap_s4,
+
     input logic       win_valid,
     input logic       win_ready,
     input logic       push,
@@ -37,13 +42,17 @@ module eqr_acq_front_sva
 
   localparam logic [2:0] DEPTH = 3'(unsigned'(WINQ_DEPTH));
 
-  logic       checking_q;
-  logic [7:0] pushed_q;
-  logic [7:0] left_q;
-  logic [2:0] outstanding;
-  logic       adc_valid_s2;
-  logic       adc_valid_s3;
-  logic       adc_valid_s4;
+  logic             checking_q;
+  logic [      7:0] pushed_q;
+  logic [      7:0] left_q;
+  logic [      2:0] outstanding;
+  logic             adc_valid_s2;
+  logic             adc_valid_s3;
+  logic             adc_valid_s4;
+
+  // Expected tap lanes
+  logic [LANES-1:0] tap_lo_lanes_expected;
+  logic [LANES-1:0] tap_hi_lanes_expected;
 
   // Check from the first cycle after reset, because rst_n may only drive asynchronous resets
   always_ff @(posedge clk or negedge rst_n) begin
@@ -157,6 +166,70 @@ module eqr_acq_front_sva
   missing_samples_zero :
   assert property (@(posedge clk) disable iff (!checking_q) !adc_valid_s4 |-> (lanes_s4 == '0));
 
+  // Capture tap follows the lane control
+  assign tap_lo_lanes_expected = (tap_s4.lo.column == 2'd0) ? '1
+      : ((LANES'(1'b1) << tap_s4.lo.column) - LANES'(1'b1));
+  assign tap_hi_lanes_expected = ~((LANES'(1'b1) << tap_s4.hi.column) - LANES'(1'b1));
+
+  tap_lo_matches_meta :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (tap_s4.lo.valid == ctrl_s4.meta.valid)
+    and (tap_s4.lo.valid |-> tap_s4.lo.row == ctrl_s4.meta.index
+      && tap_s4.lo.shot == ctrl_s4.meta.tag.shot && tap_s4.lo.capture == ctrl_s4.meta.tag.capture
+      && tap_s4.lo.last == ctrl_s4.meta.last));
+
+  tap_lo_lanes :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    tap_s4.lo.valid |-> ctrl_s4.lo_mask == tap_lo_lanes_expected);
+
+  tap_hi_lanes :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (tap_s4.hi.valid == (ctrl_s4.hi_mask != '0))
+    and (tap_s4.hi.valid |-> tap_s4.hi.column != 2'd0
+      && ctrl_s4.hi_mask == tap_hi_lanes_expected && !tap_s4.hi.last));
+
+  tap_first_row_zero :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    ((tap_s4.lo.valid && tap_s4.lo.first) |-> tap_s4.lo.row == '0 && tap_s4.lo.column == 2'd0)
+    and ((tap_s4.hi.valid && tap_s4.hi.first) |-> tap_s4.hi.row == '0));
+
+  tap_hi_continues_lo :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (tap_s4.hi.valid && !tap_s4.hi.first) |-> tap_s4.lo.valid && !tap_s4.lo.last
+      && tap_s4.hi.row == tap_s4.lo.row + 1'b1 && tap_s4.hi.shot == tap_s4.lo.shot
+      && tap_s4.hi.column == tap_s4.lo.column);
+
+  tap_hi_row_completes_next :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    tap_s4.hi.valid |=> tap_s4.lo.valid && !tap_s4.lo.first && tap_s4.lo.row == $past(
+      tap_s4.hi.row
+  ) && tap_s4.lo.shot == $past(
+      tap_s4.hi.shot
+  ) && tap_s4.lo.column == $past(
+      tap_s4.hi.column
+  ));
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_tap_lane
+    tap_missing_zero :
+    assert property (@(posedge clk) disable iff (!checking_q)
+      (tap_s4.sample[lane].missing == !adc_valid_s4)
+      and (tap_s4.sample[lane].missing |-> tap_s4.sample[lane].i == '0
+        && tap_s4.sample[lane].q == '0 && !tap_s4.sample[lane].overrange));
+
+    tap_raw_samples :
+    assert property (@(posedge clk) disable iff (!checking_q) ($past(
+        live_s1, 3
+    ) && $past(
+        adc_valid_s1, 3
+    )) |-> tap_s4.sample[lane].i == $past(
+        adc_i_s1[lane], 3
+    ) && tap_s4.sample[lane].q == $past(
+        adc_q_s1[lane], 3
+    ) && tap_s4.sample[lane].overrange == $past(
+        adc_ovr_s1[lane], 3
+    ));
+  end
+
   // Null windows, jumps and counters
   null_has_one_cause :
   assert property (@(posedge clk) disable iff (!checking_q) null_valid |-> $onehot(null_cause));
@@ -202,6 +275,10 @@ bind eqr_acq_front eqr_acq_front_sva u_acq_front_sva (
     .rst_n        (rst_n),
     .live_s1      (live_s1),
     .adc_valid_s1 (adc_valid_s1),
+    .adc_i_s1     (adc_i_s1),
+    .adc_q_s1     (adc_q_s1),
+    .adc_ovr_s1   (adc_ovr_s1),
+    .tap_s4       (tap_s4),
     .tb_jump_s1   (tb_jump_s1),
     .acq_tb_jump  (acq_tb_jump_o),
     .acq_err      (acq_err_o),

@@ -39,7 +39,23 @@ module eqr_stream_sva
     input logic              m_axis_tlast,
     input logic              axis_record,
     input logic              record_done,
-    input logic              shot_done
+    input logic              shot_done,
+
+    input cap_group_t              capture_lo,
+    input cap_group_t              capture_hi,
+    input logic                    capture_lo_claim,
+    input logic                    capture_hi_claim,
+    input logic                    capture_lo_write,
+    input logic                    capture_hi_write,
+    input logic                    capture_held,
+    input logic                    capture_writing,
+    input logic                    capture_done,
+    input logic                    capture_drop,
+    input logic       [SHOT_W-1:0] capture_shot,
+    input logic       [ LANES-1:0] capture_column_write,
+    input logic       [ LANES-1:0] capture_ram_write,
+    input logic                    capture_window_ends,
+    input logic       [KIDX_W-1:0] capture_end_row
 );
 
   localparam logic [MAX_TONES-1:0] TONES_BUILT = MAX_TONES'((1 << NUM_TONES) - 1);
@@ -52,6 +68,19 @@ module eqr_stream_sva
   logic                     record_accept;
   logic                     second_beat_q;
   logic [OUTSTANDING_W-1:0] outstanding_q;
+
+  // Capture tracking
+  localparam int ROWS_W = KIDX_W + 1;
+
+  logic              capture_accept;
+  logic              capture_claim;
+  logic [       1:0] captures_held_q;
+  logic              capture_in_packet_q;
+  logic [       5:0] capture_beats_left_q;
+  logic [       9:0] capture_next_row_q;
+  logic              capture_final_packet_q;
+  logic [ROWS_W-1:0] capture_writes_q       [LANES];
+  logic [ROWS_W-1:0] capture_writes_next    [LANES];
 
   // Check from the first cycle after reset; rst_n is used only as an asynchronous reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -81,6 +110,137 @@ module eqr_stream_sva
       outstanding_q <= outstanding_q + OUTSTANDING_W'(armed.valid) - OUTSTANDING_W'(shot_done);
     end
   end
+
+  // Count buffer claims against completed captures
+  assign capture_claim = capture_lo_claim || capture_hi_claim;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      captures_held_q <= '0;
+    end else begin
+      captures_held_q <= captures_held_q + 2'(capture_claim) - 2'(capture_done);
+    end
+  end
+
+  // Count cells written per column since the claim
+  always_comb begin
+    for (int column = 0; column < LANES; column++) begin
+      capture_writes_next[column] = (capture_claim ? '0 : capture_writes_q[column])
+          + ROWS_W'(capture_column_write[column]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int column = 0; column < LANES; column++) begin
+        capture_writes_q[column] <= '0;
+      end
+    end else begin
+      for (int column = 0; column < LANES; column++) begin
+        capture_writes_q[column] <= capture_writes_next[column];
+      end
+    end
+  end
+
+  // Follow capture packets at the port
+  assign capture_accept = m_axis_tvalid && m_axis_tready && !axis_record;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_in_packet_q    <= 1'b0;
+      capture_beats_left_q   <= '0;
+      capture_next_row_q     <= '0;
+      capture_final_packet_q <= 1'b0;
+    end else if (capture_accept) begin
+      if (!capture_in_packet_q) begin
+        capture_in_packet_q    <= 1'b1;
+        capture_beats_left_q   <= m_axis_tdata[38:33];
+        capture_final_packet_q <= m_axis_tdata[7];
+      end else begin
+        capture_in_packet_q  <= !m_axis_tlast;
+        capture_beats_left_q <= capture_beats_left_q - 1'b1;
+        if (m_axis_tlast) begin
+          capture_next_row_q <= capture_final_packet_q ? '0 : capture_next_row_q + 10'd16;
+        end
+      end
+    end
+  end
+
+  // Buffer ownership
+  capture_one_claim_per_cycle :
+  assert property (@(posedge clk) disable iff (!checking_q) !(capture_lo_claim && capture_hi_claim));
+
+  capture_claim_only_when_free :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    capture_claim |-> (captures_held_q == '0) || (captures_held_q == 2'd1 && capture_done));
+
+  capture_one_buffer :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (captures_held_q <= 2'd1) && (capture_held == (captures_held_q != '0)));
+
+  capture_done_while_held :
+  assert property (@(posedge clk) disable iff (!checking_q) capture_done |-> captures_held_q == 2'd1);
+
+  capture_drop_once :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (capture_lo.valid && capture_lo.first && capture_lo.capture && !capture_lo_claim)
+      || (capture_hi.valid && capture_hi.first && capture_hi.capture && !capture_hi_claim)
+      |=> capture_drop);
+
+  capture_drop_only_on_open :
+  assert property (@(posedge clk) disable iff (!checking_q) capture_drop |-> $past(
+      (capture_lo.valid && capture_lo.first && capture_lo.capture)
+      || (capture_hi.valid && capture_hi.first && capture_hi.capture)
+  ));
+
+  // No overwrite while the buffer is sent
+  capture_write_only_own_window :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    ((capture_lo_write && !capture_lo_claim) |-> capture_writing
+      && capture_lo.shot == capture_shot)
+    and ((capture_hi_write && !capture_hi_claim) |-> capture_hi.shot == (capture_lo_claim ? capture_lo.shot : capture_shot)));
+
+  capture_no_write_while_sent :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (capture_held && !capture_writing && !capture_claim) |-> capture_column_write == '0);
+
+  capture_ram_write_follows :
+  assert property (@(posedge clk) disable iff (!checking_q) capture_ram_write == $past(
+      capture_column_write
+  ));
+
+  for (genvar column = 0; column < LANES; column++) begin : gen_capture_column
+    capture_every_cell_once :
+    assert property (@(posedge clk) disable iff (!checking_q)
+      capture_window_ends |-> capture_writes_next[column] == ROWS_W'(capture_end_row) + 1'b1);
+  end
+
+  // Capture packets at the port
+  capture_header_fields :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    capture_accept && !capture_in_packet_q |-> m_axis_tdata[3:0] == BEAT_CAPTURE
+      && !m_axis_tlast && m_axis_tdata[33] && m_axis_tdata[38] == 1'b0
+      && {1'b0, m_axis_tdata[32:24]} == capture_next_row_q
+      && m_axis_tdata[63:39] == '0 && m_axis_tdata[6:4] == '0);
+
+  capture_length_as_announced :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    capture_accept && capture_in_packet_q |-> m_axis_tlast == (capture_beats_left_q == '0));
+
+  capture_data_unused_zero :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    capture_accept && capture_in_packet_q |-> m_axis_tdata[31:26] == '0
+      && m_axis_tdata[63:58] == '0
+      && (!m_axis_tdata[25] || m_axis_tdata[24:0] == '0)
+      && (!m_axis_tdata[57] || m_axis_tdata[56:32] == '0));
+
+  capture_packet_not_interrupted :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    m_axis_tvalid && m_axis_tready && capture_in_packet_q |-> !axis_record);
+
+  capture_done_on_final_beat :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    capture_done |-> capture_accept && capture_in_packet_q && m_axis_tlast && capture_final_packet_q);
 
   // Inputs from the sequencer
   armed_tones_valid :
@@ -148,6 +308,16 @@ module eqr_stream_sva
     !(record_accept && m_axis_tlast) |=> !record_done);
 
   // Cases worth reaching
+  capture_dropped :
+  cover property (@(posedge clk) disable iff (!checking_q) capture_drop);
+
+  capture_claimed_in_hi_lanes :
+  cover property (@(posedge clk) disable iff (!checking_q) capture_hi_claim);
+
+  capture_stalled_by_sink :
+  cover property (@(posedge clk) disable iff (!checking_q)
+    m_axis_tvalid && !m_axis_tready && !axis_record);
+
   null_record_built :
   cover property (@(posedge clk) disable iff (!checking_q) take_record && null_match);
 
@@ -161,32 +331,47 @@ module eqr_stream_sva
 endmodule
 
 bind eqr_stream eqr_stream_sva u_stream_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .armed             (seq_stream_armed_i),
-    .null_valid        (acq_stream_null_i.valid),
-    .result            (disc_stream_result_s12_i),
-    .shot_queue_full   (u_builder.shot_queue_full),
-    .null_queue_full   (u_builder.null_queue_full),
-    .tone_queue_full   (u_builder.tone_queue_full),
-    .take_record       (u_builder.take_record),
-    .take_result       (u_builder.take_result),
-    .null_match        (u_builder.null_match),
-    .shot_head_shot    (u_builder.shot_head.shot),
-    .result_head_shot  (u_builder.selected_result.shot),
-    .shot_head_tones   (u_builder.shot_head.tones),
-    .null_head_tones   (u_builder.null_head.tones),
-    .fifo_write        (builder_fifo_valid),
-    .fifo_ram_count    (u_record_fifo.ram_count),
-    .fifo_arriving     (u_record_fifo.read_pending_q),
-    .fifo_buffer0_valid(u_record_fifo.buffer_q[0].valid),
-    .fifo_buffer1_valid(u_record_fifo.buffer_q[1].valid),
-    .fifo_buffer_pop   (u_record_fifo.buffer_pop),
-    .m_axis_tvalid     (m_axis_tvalid),
-    .m_axis_tready     (m_axis_tready),
-    .m_axis_tdata      (m_axis_tdata),
-    .m_axis_tlast      (m_axis_tlast),
-    .axis_record       (axis_record_q),
-    .record_done       (stream_seq_record_done_o),
-    .shot_done         (stream_seq_shot_done_o)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .armed               (seq_stream_armed_i),
+    .null_valid          (acq_stream_null_i.valid),
+    .result              (disc_stream_result_s12_i),
+    .shot_queue_full     (u_builder.shot_queue_full),
+    .null_queue_full     (u_builder.null_queue_full),
+    .tone_queue_full     (u_builder.tone_queue_full),
+    .take_record         (u_builder.take_record),
+    .take_result         (u_builder.take_result),
+    .null_match          (u_builder.null_match),
+    .shot_head_shot      (u_builder.shot_head.shot),
+    .result_head_shot    (u_builder.selected_result.shot),
+    .shot_head_tones     (u_builder.shot_head.tones),
+    .null_head_tones     (u_builder.null_head.tones),
+    .fifo_write          (builder_fifo_valid),
+    .fifo_ram_count      (u_record_fifo.ram_count),
+    .fifo_arriving       (u_record_fifo.read_pending_q),
+    .fifo_buffer0_valid  (u_record_fifo.buffer_q[0].valid),
+    .fifo_buffer1_valid  (u_record_fifo.buffer_q[1].valid),
+    .fifo_buffer_pop     (u_record_fifo.buffer_pop),
+    .m_axis_tvalid       (m_axis_tvalid),
+    .m_axis_tready       (m_axis_tready),
+    .m_axis_tdata        (m_axis_tdata),
+    .m_axis_tlast        (m_axis_tlast),
+    .axis_record         (axis_record_q),
+    .record_done         (stream_seq_record_done_o),
+    .shot_done           (stream_seq_shot_done_o),
+    .capture_lo          (u_capture.lo),
+    .capture_hi          (u_capture.hi),
+    .capture_lo_claim    (u_capture.lo_claim),
+    .capture_hi_claim    (u_capture.hi_claim),
+    .capture_lo_write    (u_capture.lo_write),
+    .capture_hi_write    (u_capture.hi_write),
+    .capture_held        (u_capture.state_q != u_capture.BUFFER_FREE),
+    .capture_writing     (u_capture.state_q == u_capture.BUFFER_WRITE),
+    .capture_done        (arb_capture_done),
+    .capture_drop        (capture_drop),
+    .capture_shot        (u_capture.shot_q),
+    .capture_column_write(u_capture.column_write),
+    .capture_ram_write   (u_capture.ram_write_s5),
+    .capture_window_ends (u_capture.window_ends),
+    .capture_end_row     (u_capture.end_row)
 );
