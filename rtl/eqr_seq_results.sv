@@ -61,7 +61,7 @@ module eqr_seq_results
         logic result_hit;
         logic null_hit;
 
-        assign prepare_hit = core_results_prepare_i && core_results_tones_i[tone]
+        assign prepare_hit = core_results_prepare_i
             && (core_results_shot_i[SLOT_W-1:0] == SLOT_W'(slot));
         assign result_hit = result.valid && (result.shot[SLOT_W-1:0] == SLOT_W'(slot))
             && (result.shot == slot_shot_q[slot]);
@@ -75,8 +75,12 @@ module eqr_seq_results
             slot_state_q[slot]   <= STATE_NONE;
             slot_flagged_q[slot] <= 1'b0;
           end else if (prepare_hit) begin
-            slot_shot_q[slot]  <= core_results_shot_i;
-            slot_valid_q[slot] <= 1'b0;
+            // A tone the shot does not measure is settled at once as NONE and flagged, so that a
+            // WAIT on it cannot match a result left from a shot 65,536 ids earlier.
+            slot_shot_q[slot]    <= core_results_shot_i;
+            slot_valid_q[slot]   <= !core_results_tones_i[tone];
+            slot_state_q[slot]   <= STATE_NONE;
+            slot_flagged_q[slot] <= 1'b1;
           end else if (result_hit) begin
             slot_valid_q[slot]   <= 1'b1;
             slot_state_q[slot]   <= result.state;

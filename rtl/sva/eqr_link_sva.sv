@@ -121,6 +121,119 @@ module eqr_link_sva
           ts, 2
       )));
 
+      // Reference receive queue, built from the frame rules
+      typedef struct packed {
+        logic [LINKSEQ_W-1:0] seq;
+        logic [2:0]           payload;
+        logic                 loss;
+        logic                 crc_mark;
+        logic [TS_W-1:0]      arrival;
+      } model_entry_t;
+
+      localparam int MODEL_PTR_W = $clog2(RXQ_DEPTH);
+
+      model_entry_t                   model_entry_q[RXQ_DEPTH];
+      logic         [MODEL_PTR_W-1:0] model_read_q;
+      logic         [    COUNT_W-1:0] model_count_q;
+      logic                           model_port_valid_q;
+      logic         [    FRAME_W-1:0] model_port_frame_q;
+      logic         [       TS_W-1:0] model_port_time_q;
+      logic                           model_base_q;
+      logic         [  LINKSEQ_W-1:0] model_last_seq_q;
+      logic                           model_crc_pending_q;
+      logic                           model_loss_pending_q;
+      logic                           model_taken;
+      logic                           model_good;
+      logic                           model_flush;
+      logic                           model_pop;
+      logic                           model_push;
+      logic                           model_base_known;
+      logic                           model_mark_loss;
+      logic                           model_mark_crc;
+      model_entry_t                   model_head;
+
+      assign model_taken = model_port_valid_q && peer_en[p];
+      assign model_good = model_taken
+          && (model_port_frame_q[7:0] == crc8(model_port_frame_q[FRAME_W-1:8]));
+      assign model_flush = tb_jump || !peer_en[p];
+      assign model_pop = pop[p] && (model_count_q != '0) && !model_flush;
+      assign model_push = model_good && (model_flush || model_pop || (model_count_q != RXQ_FULL));
+      assign model_base_known = model_base_q && !tb_jump;
+      assign model_mark_loss = model_base_known && (model_loss_pending_q
+          || (model_port_frame_q[15:12] != model_last_seq_q + 1'b1));
+      assign model_mark_crc = model_base_known && model_crc_pending_q;
+      assign model_head = model_entry_q[model_read_q];
+
+      // Follow frames from the port into the reference queue
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          model_read_q         <= '0;
+          model_count_q        <= '0;
+          model_port_valid_q   <= 1'b0;
+          model_port_frame_q   <= '0;
+          model_port_time_q    <= '0;
+          model_base_q         <= 1'b0;
+          model_last_seq_q     <= '0;
+          model_crc_pending_q  <= 1'b0;
+          model_loss_pending_q <= 1'b0;
+        end else begin
+          model_port_valid_q <= rx_valid[p] && peer_en[p];
+          model_port_frame_q <= rx_data[p];
+          model_port_time_q  <= ts;
+
+          if (!peer_en[p]) begin
+            model_base_q         <= 1'b0;
+            model_crc_pending_q  <= 1'b0;
+            model_loss_pending_q <= 1'b0;
+          end else if (model_good) begin
+            model_base_q         <= 1'b1;
+            model_last_seq_q     <= model_port_frame_q[15:12];
+            model_crc_pending_q  <= !model_push && model_mark_crc;
+            model_loss_pending_q <= !model_push;
+          end else begin
+            if (tb_jump) begin
+              model_base_q <= 1'b0;
+            end
+            if (model_taken) begin
+              model_crc_pending_q <= 1'b1;
+            end
+          end
+
+          if (model_push) begin
+            model_entry_q[MODEL_PTR_W'(model_read_q + (model_flush ? '0
+                : MODEL_PTR_W'(model_count_q - COUNT_W'(model_pop))))] <= '{
+                seq: model_port_frame_q[15:12],
+                payload: model_port_frame_q[11:9],
+                loss: model_mark_loss,
+                crc_mark: model_mark_crc,
+                arrival: model_port_time_q
+            };
+          end
+          if (model_flush) begin
+            model_read_q  <= model_read_q;
+            model_count_q <= COUNT_W'(model_push);
+          end else begin
+            model_read_q  <= model_read_q + MODEL_PTR_W'(model_pop);
+            model_count_q <= model_count_q + COUNT_W'(model_push) - COUNT_W'(model_pop);
+          end
+        end
+      end
+
+      head_valid_as_occupancy :
+      assert property (@(posedge clk) disable iff (!checking_q)
+        head[p].valid == (model_count_q != '0));
+
+      frame_at_head_in_arrival_order :
+      assert property (@(posedge clk) disable iff (!checking_q)
+        head[p].valid |-> (head[p].arrival == model_head.arrival)
+          && (head[p].seq == model_head.seq)
+          && ({head[p].state, head[p].flagged} == model_head.payload));
+
+      drop_marks_next_frame :
+      assert property (@(posedge clk) disable iff (!checking_q)
+        head[p].valid |-> (head[p].loss == model_head.loss)
+          && (head[p].crc_mark == model_head.crc_mark));
+
       queue_full_reached :
       cover property (@(posedge clk) disable iff (!checking_q) rxq_count[p] == RXQ_FULL);
 

@@ -27,7 +27,24 @@ module eqr_sequencer_sva
     input logic        [PEER_PORTS-1:0] seq_link_pop_o,
     input logic                         seq_host_irq_abort_o,
     input logic                         seq_host_irq_halt_o,
-    input logic                         seq_host_irq_stopped_o
+    input logic                         seq_host_irq_stopped_o,
+
+    input logic                            ir_valid,
+    input logic            [  INSTR_W-1:0] ir,
+    input logic            [     PC_W-1:0] ir_pc,
+    input logic                            ir_hold,
+    input logic                            leave,
+    input logic                            wait_complete,
+    input logic                            peer_complete,
+    input logic                            prepare,
+    input logic            [MAX_TONES-1:0] prepare_tones,
+    input logic            [   SHOT_W-1:0] prepare_shot,
+    input result_t         [MAX_TONES-1:0] result,
+    input null_evt_t                       null_event,
+    input logic            [   SHOT_W-1:0] wait_shot,
+    input logic            [MAX_TONES-1:0] tones_ready,
+    input logic            [MAX_TONES-1:0] tones_flagged,
+    input state_e          [MAX_TONES-1:0] tones_state
 );
 
   logic checks_on_q;
@@ -80,7 +97,7 @@ module eqr_sequencer_sva
 
   // WAIT never runs past its timeout
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      (wait_hold && !wait_done_q) |-> wait_elapsed < wait_timeout);
+      (wait_hold && !wait_done_q) |-> wait_elapsed <= wait_timeout);
 
   // Branch successor only from a filled buffer
   assert property (@(posedge clk) disable iff (!checks_on_q)
@@ -89,6 +106,139 @@ module eqr_sequencer_sva
   // Cover late and early WAIT completion
   cover property (@(posedge clk) disable iff (!checks_on_q) buffer_load && !wait_done_q);
   cover property (@(posedge clk) disable iff (!checks_on_q) buffer_load && wait_done_q);
+
+  // WAIT progress against its own cycle count
+  localparam logic [4:0] OPCODE_WAIT = 5'd3;
+
+  logic              in_wait;
+  logic              result_ready;
+  logic [TOFF_W-1:0] timeout;
+  logic              instance_q;
+  logic              pending_q;
+  logic [  TOFF_W:0] age_q;
+  logic              pending;
+  logic [  TOFF_W:0] age;
+  logic              timeout_due;
+
+  // Decode the WAIT fields
+  assign in_wait = running && ir_valid && (ir[63:59] == OPCODE_WAIT);
+  assign timeout = ir[19:0];
+  assign result_ready = ir[58] ? peer_complete : ((tones_ready | ~ir[37:30]) == '1);
+
+  // Count cycles from the first cycle of each WAIT
+  assign pending = in_wait && (!instance_q || pending_q);
+  assign age = instance_q ? age_q : '0;
+  assign timeout_due = pending && (age == {1'b0, timeout}) && !result_ready && !leave;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      instance_q <= 1'b0;
+      pending_q  <= 1'b0;
+      age_q      <= '0;
+    end else begin
+      instance_q <= in_wait && ir_hold && !leave;
+      pending_q  <= pending && ir_hold && !leave && !wait_complete;
+      age_q      <= age + 1'b1;
+    end
+  end
+
+  wait_within_timeout :
+  assert property (@(posedge clk) disable iff (!checks_on_q) pending |-> age <= {1'b0, timeout});
+
+  result_wins_over_timeout :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    pending && (age == {1'b0, timeout}) && result_ready && !leave |-> wait_complete);
+
+  complete_only_when_ready :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    wait_complete |-> pending && result_ready);
+
+  timeout_path_at_t_plus_2 :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    timeout_due ##1 !leave |=> leave || (ir_valid && (ir_pc == $past(ir[29:20], 2))));
+
+  wait_timed_out :
+  cover property (@(posedge clk) disable iff (!checks_on_q) timeout_due);
+
+  localparam int SLOT_W = $clog2(SLOTS);
+
+  // Result slots against a reference model
+  for (genvar tone = 0; tone < NUM_TONES; tone++) begin : gen_tone
+    logic   [SLOTS-1:0][SHOT_W-1:0] model_shot_q;
+    logic   [SLOTS-1:0]             model_valid_q;
+    state_e [SLOTS-1:0]             model_state_q;
+    logic   [SLOTS-1:0]             model_flagged_q;
+    logic                           result_flagged;
+    logic                           null_tone;
+    logic   [ SLOT_W-1:0]           slot;
+    logic                           holds_other;
+    logic                           result_now;
+    logic                           null_now;
+    logic                           expect_ready;
+    state_e                         expect_state;
+    logic                           expect_flagged;
+
+    assign result_flagged = |(result[tone].flags & ERROR_FLAGS);
+    assign null_tone = null_event.valid && null_event.tag.tones[tone];
+
+    // Reference slots, written from the slot rules
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        model_shot_q    <= '0;
+        model_valid_q   <= '0;
+        model_state_q   <= {SLOTS{STATE_NONE}};
+        model_flagged_q <= '0;
+      end else begin
+        for (int index = 0; index < SLOTS; index++) begin
+          if (prepare && (prepare_shot[SLOT_W-1:0] == SLOT_W'(index))) begin
+            model_shot_q[index]    <= prepare_shot;
+            model_valid_q[index]   <= !prepare_tones[tone];
+            model_state_q[index]   <= STATE_NONE;
+            model_flagged_q[index] <= 1'b1;
+          end else if (result[tone].valid && (result[tone].shot == model_shot_q[index])) begin
+            model_valid_q[index]   <= 1'b1;
+            model_state_q[index]   <= result[tone].state;
+            model_flagged_q[index] <= result_flagged;
+          end else if (null_tone && (null_event.tag.shot == model_shot_q[index])) begin
+            model_valid_q[index]   <= 1'b1;
+            model_state_q[index]   <= STATE_NONE;
+            model_flagged_q[index] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    // Expected WAIT view of the named shot
+    assign slot = wait_shot[SLOT_W-1:0];
+    assign holds_other = model_shot_q[slot] != wait_shot;
+    assign result_now = result[tone].valid && (result[tone].shot == wait_shot);
+    assign null_now = null_tone && (null_event.tag.shot == wait_shot);
+    assign expect_ready = holds_other || model_valid_q[slot] || result_now || null_now;
+
+    always_comb begin
+      if (model_valid_q[slot]) begin
+        expect_state   = model_state_q[slot];
+        expect_flagged = model_flagged_q[slot];
+      end else if (result_now) begin
+        expect_state   = result[tone].state;
+        expect_flagged = result_flagged;
+      end else begin
+        expect_state   = STATE_NONE;
+        expect_flagged = 1'b1;
+      end
+    end
+
+    wait_ready_as_slot_rules :
+    assert property (@(posedge clk) disable iff (!checks_on_q) tones_ready[tone] == expect_ready);
+
+    newer_slot_reports_lost :
+    assert property (@(posedge clk) disable iff (!checks_on_q) holds_other |-> tones_flagged[tone]);
+
+    clean_only_on_own_result :
+    assert property (@(posedge clk) disable iff (!checks_on_q)
+      !holds_other && expect_ready |-> (tones_state[tone] == expect_state)
+        && (tones_flagged[tone] == expect_flagged));
+  end
 
 endmodule
 
@@ -116,5 +266,22 @@ bind eqr_sequencer eqr_sequencer_sva u_sequencer_sva (
     .seq_link_pop_o           (seq_link_pop_o),
     .seq_host_irq_abort_o     (seq_host_irq_abort_o),
     .seq_host_irq_halt_o      (seq_host_irq_halt_o),
-    .seq_host_irq_stopped_o   (seq_host_irq_stopped_o)
+    .seq_host_irq_stopped_o   (seq_host_irq_stopped_o),
+    .ir_valid                 (ir_valid_q),
+    .ir                       (ir_q),
+    .ir_pc                    (ir_pc_q),
+    .ir_hold                  (ir_action == IR_HOLD),
+    .leave                    (leave || start),
+    .wait_complete            (wait_complete),
+    .peer_complete            (peer_complete),
+    .prepare                  (measure_go),
+    .prepare_tones            (timed.tones),
+    .prepare_shot             (next_shot_q),
+    .result                   (disc_seq_result_s12_i),
+    .null_event               (acq_seq_null_i),
+    .wait_shot                (wait_shot),
+    .tones_ready              (tones_ready),
+    .tones_flagged            (tones_flagged),
+    .tones_state              (tones_state)
 );
+
