@@ -271,7 +271,8 @@ module eqr_host
       WORD_START_PC: host_apb_global_rdata[0+:PC_W] = start_pc_q;
       WORD_NEXT_SHOT: begin
         host_apb_global_rdata[0+:SHOT_W] = next_shot_view;
-        host_apb_global_error = pwrite && host_running;
+        // Shots still in the datapath would share their ids with the new ones
+        host_apb_global_error = pwrite && (host_running || datapath_busy);
       end
       WORD_IRQ_STATUS: host_apb_global_rdata[0+:IRQ_W] = irq_status_q;
       WORD_IRQ_ENABLE: host_apb_global_rdata[0+:IRQ_W] = irq_enable_q;
