@@ -5,6 +5,7 @@ MAX_WINDOW ?= 256
 NUM_PEERS ?= 7
 TB_SEED ?= 1
 SCENARIO ?=
+EXCLUDE ?=
 
 TB_DIR := build/tb/t$(NUM_TONES)_w$(MAX_WINDOW)_p$(NUM_PEERS)
 TB_BIN := $(TB_DIR)/Veqr_tb
@@ -24,7 +25,13 @@ TB_SV := \
 
 TB_C := \
 	dv/stim/eqr_stim.c \
+	dv/stim/eqr_scn_lib.c \
 	dv/stim/eqr_scenarios.c \
+	dv/stim/eqr_scn_corner.c \
+	dv/stim/eqr_scn_targets.c \
+	dv/stim/eqr_scn_link.c \
+	dv/stim/eqr_scn_capture.c \
+	dv/stim/eqr_scn_checks.c \
 	$(filter-out dv/model/test_model.c,$(wildcard dv/model/eqr_model*.c))
 TB_OBJ := $(patsubst %.c,$(TB_DIR)/c/%.o,$(notdir $(TB_C)))
 TB_CFLAGS := -O2 -std=c11 -Wall -Isw -Idv/model -Idv/stim $(TB_DEFINES)
@@ -36,13 +43,19 @@ TB_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps --top-module eqr_tb --Mdir $(TB_DIR)/obj -o ../Veqr_tb --build-jobs 0 \
 	$(TB_DEFINES) -CFLAGS -O2 -LDFLAGS -lm
 
-.PHONY: tb-build tb-test
+.PHONY: tb-build tb-test tb-test-ends
+
+# Range ends of the build parameters, as tones_window_peers. The accuracy runs of 10,000 shots per tone
+# are left to the default build to keep the suite short.
+TB_ENDS ?= 1_256_7 8_64_7 8_512_7 8_256_0
+TB_END_SCENARIOS ?=
+TB_END_EXCLUDE ?= accuracy_low,accuracy_mid,accuracy_high
 
 tb-build: $(TB_BIN)
 
 vpath %.c dv/stim dv/model
 
-$(TB_DIR)/c/%.o: %.c dv/model/eqr_dpi.h dv/stim/eqr_scenarios.h sw/eqr_regs.h
+$(TB_DIR)/c/%.o: %.c dv/model/eqr_dpi.h dv/model/eqr_model.h dv/stim/eqr_scenarios.h dv/stim/eqr_scn_lib.h sw/eqr_regs.h
 	@mkdir -p $(dir $@)
 	gcc $(TB_CFLAGS) -c $< -o $@
 
@@ -58,4 +71,19 @@ $(TB_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_SV) $(TB_LIB)
 
 tb-test: $(TB_BIN)
 	$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED) \
-		$(if $(SCENARIO),+scenario=$(SCENARIO))
+		$(if $(SCENARIO),+scenario=$(SCENARIO)) $(if $(EXCLUDE),+exclude=$(EXCLUDE))
+
+# Build and run the ends in parallel, each line tagged with its build
+tb-test-ends:
+	@echo "tb-test-ends: builds $(TB_ENDS)"
+	@$(MAKE) --no-print-directory -j$(words $(TB_ENDS)) $(addprefix tb-end-,$(TB_ENDS))
+	@echo "tb-test-ends: passed on $(words $(TB_ENDS)) builds"
+
+tb-end-%:
+	@mkdir -p build/tb
+	@: > build/tb/end_$*.log
+	@{ $(MAKE) --no-print-directory tb-test NUM_TONES=$(word 1,$(subst _, ,$*)) \
+	    MAX_WINDOW=$(word 2,$(subst _, ,$*)) NUM_PEERS=$(word 3,$(subst _, ,$*)) \
+	    SCENARIO=$(TB_END_SCENARIOS) EXCLUDE=$(TB_END_EXCLUDE) > build/tb/end_$*.log 2>&1; echo $$? > build/tb/end_$*.status; } & \
+	  tail --pid=$$! -n +1 -f build/tb/end_$*.log | grep --line-buffered -E '^\[|passed|failed|Error|error' | sed -u 's/^/[$*] /'; \
+	  wait; exit $$(cat build/tb/end_$*.status)

@@ -18,7 +18,8 @@ enum eqr_op_kind {
   EQR_OP_SINK = 5,       /* data = tready probability in percent */
   EQR_OP_TS_JUMP = 6,    /* next cycle's timestamp is data (low 32 bits), with sync */
   EQR_OP_WAIT_HALT = 7,  /* poll STATUS until the sequencer is not running, data = limit */
-  EQR_OP_DRAIN = 8       /* wait until every expected record, trigger and frame was seen, data = limit */
+  EQR_OP_DRAIN = 8,      /* wait until every expected record, trigger and frame was seen, data = limit */
+  EQR_OP_SINK_HOLD = 9   /* hold the next final capture beat, accept it data cycles after the next readout trigger */
 };
 
 /* Scenario: the sequence of host operations and the stimulus settings */
@@ -40,6 +41,8 @@ void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, cons
                      int adc_ovr, const int *rx_valid, const int *rx_data);
 /* The sink accepted the last beat of a record in this cycle */
 void eqr_model_stream(int64_t ts, int record_done);
+/* The sink accepted the last beat of a window's last capture packet in this cycle */
+void eqr_model_capture_done(void);
 
 /* Reference model: what the design must produce */
 int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int *iq_tol);

@@ -108,6 +108,7 @@ static void clear_state(void) {
   eqr_seq_reset();
   eqr_windows_reset();
   eqr_link_reset();
+  eqr_capture_reset();
 }
 
 void eqr_model_reset(void) {
@@ -143,6 +144,7 @@ void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, cons
   int jump = eqr_m.ts_valid && (uint64_t)ts != (((uint64_t)previous + 1) & TS_MASK);
   eqr_m.ts = ts & (int64_t)TS_MASK;
   eqr_m.ts_valid = 1;
+  eqr_capture_tick();
   apply_events();
 
   /* Return record credits two cycles after the sink took the record */
@@ -160,10 +162,11 @@ void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, cons
   }
 
   eqr_adc_cycle(adc_valid, adc_i, adc_q, adc_ovr);
-  eqr_link_rx(rx_valid, rx_data);
   eqr_windows_tick();
   swap_check();
   eqr_seq_cycle();
+  /* After the sequencer, because a pop in this cycle makes room in a full receive queue */
+  eqr_link_rx(rx_valid, rx_data);
   if (eqr_windows_in_flight()) eqr_m.last_busy_tick = eqr_m.tick;
   apply_events();
 }
@@ -403,10 +406,11 @@ static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
     case 0x0010: eqr_m.start_pc = wdata & 0x3FF; return;
     case 0x0014:
       if (!seq_settled()) *check = 0;
-      if (running()) {
+      if (running() || eqr_windows_in_flight()) {
         *slverr = 1;
         return;
       }
+      if (eqr_m.tick - eqr_m.last_busy_tick <= 20) *check = 0;
       eqr_m.next_shot = (uint16_t)wdata;
       return;
     case 0x0018:
@@ -477,17 +481,13 @@ int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int 
   return 0;
 }
 
-int eqr_model_pop_capture(uint64_t *beat, int *last) {
-  (void)beat;
-  (void)last;
-  return 0;
-}
-
+/* A trigger is handed out only once its cycle has come, so a discard can still withdraw it */
 int eqr_model_pop_trigger(int64_t *ts, int *channel, int *waveform, int *offset) {
   if (eqr_m.trig_out_count == 0) return 0;
   int best = 0;
   for (int i = 1; i < eqr_m.trig_out_count; i++)
     if (eqr_m.trig_out[i].time < eqr_m.trig_out[best].time) best = i;
+  if (eqr_m.trig_out[best].time > eqr_m.ts) return 0;
   struct trigger entry = eqr_m.trig_out[best];
   memmove(&eqr_m.trig_out[best], &eqr_m.trig_out[best + 1],
           sizeof(struct trigger) * (size_t)(eqr_m.trig_out_count - best - 1));
@@ -525,7 +525,6 @@ void eqr_model_report(void) {
   printf("model: records predicted %ld\n", eqr_m.records_predicted);
   printf("model: records with state checked %ld\n", eqr_m.records_state_checked);
   printf("model: largest IQ deviation from ideal model %.0f LSB\n", eqr_m.max_dev_ideal);
-  printf("model: largest IQ deviation from bit-true model 0 LSB\n");
   printf("model: early results %ld\n", eqr_m.early_count);
   if (eqr_m.early_count > 0) {
     int *sorted = malloc(sizeof(int) * (size_t)eqr_m.early_count);

@@ -364,6 +364,12 @@ struct window *eqr_window_at(int index);
 int eqr_window_record(int index, int tone, uint64_t *beat0, uint64_t *beat1, uint64_t *mask0,
                       int *iq_tol);
 
+/* Raw capture */
+void eqr_capture_reset(void);
+void eqr_capture_open(int index);
+void eqr_capture_tick(void);
+void eqr_capture_sample(int index, int64_t pos, int raw_i, int raw_q, int overrange, int missing);
+
 /* Sequencer */
 void eqr_seq_reset(void);
 void eqr_seq_start(int64_t tick);

@@ -6,8 +6,8 @@
 
 int64_t eqr_rnd(int64_t x, int s) {
   if (s <= 0) return x;
-  if (s > 62) return x < 0 ? -1 : 0;
-  return (x + ((int64_t)1 << (s - 1))) >> s;
+  /* Widen so that the rounding constant of a shift of 63 cannot overflow */
+  return (int64_t)(((__int128)x + ((__int128)1 << (s - 1))) >> s);
 }
 
 int64_t eqr_sat(int64_t x, int w) {
@@ -132,6 +132,13 @@ static int region(double s01, double s02, double s12, double *margin) {
   return STATE_NONE;
 }
 
+/* Limit to the signed w-bit range */
+static double clip(double x, int w) {
+  double hi = ldexp(1.0, w - 1) - 1.0;
+  double lo = -ldexp(1.0, w - 1);
+  return x > hi ? hi : x < lo ? lo : x;
+}
+
 static int confidence(double margin, const struct disc_cal *dc) {
   if (margin >= (double)dc->conf_hi) return 3;
   if (margin >= (double)dc->conf_lo) return 2;
@@ -168,12 +175,11 @@ void eqr_discriminate(const struct disc_cal *dc, int64_t s_re, int64_t s_im, str
     out->fixed_flags |= FLAG_GUARD;
   if ((uint64_t)(u * u + v * v) > dc->radius2) out->fixed_flags |= FLAG_OUTLIER;
 
-  /* Double-precision path from the exact sum */
-  double scale = ldexp(1.0, -dc->shift);
-  double xd = (double)s_re * scale - (double)dc->centre_i;
-  double yd = (double)s_im * scale - (double)dc->centre_q;
-  double ud = ((double)dc->rot_re * xd - (double)dc->rot_im * yd) / 16384.0;
-  double vd = ((double)dc->rot_re * yd + (double)dc->rot_im * xd) / 16384.0;
+  /* Double-precision path from the exact sum, clipped where the fixed-point path clips */
+  double xd = clip(ldexp((double)s_re, -dc->shift), 18) - (double)dc->centre_i;
+  double yd = clip(ldexp((double)s_im, -dc->shift), 18) - (double)dc->centre_q;
+  double ud = clip(((double)dc->rot_re * xd - (double)dc->rot_im * yd) / 16384.0, 20);
+  double vd = clip(((double)dc->rot_re * yd + (double)dc->rot_im * xd) / 16384.0, 20);
   double sd[3];
   for (int m = 0; m < 3; m++)
     sd[m] = ((double)dc->a[m] * ud + (double)dc->b[m] * vd) / 32768.0 + (double)dc->e[m];
@@ -202,13 +208,6 @@ void eqr_discriminate(const struct disc_cal *dc, int64_t s_re, int64_t s_im, str
                         fabs(margin - (double)dc->conf_hi) <= s_tol;
   if (fabs(margin - (double)dc->guard) <= s_tol) out->uncertain_flags |= FLAG_GUARD;
   if (fabs(radius - (double)dc->radius2) <= r_tol) out->uncertain_flags |= FLAG_OUTLIER;
-
-  /* A clip in the design moves its point, so nothing but the clip is vouched for */
-  if (saturated) {
-    out->state_uncertain = 1;
-    out->conf_uncertain = 1;
-    out->uncertain_flags |= FLAG_GUARD | FLAG_OUTLIER;
-  }
 }
 
 /* Early-decision compare on the exact sum, 1 or 0 when decided, -1 otherwise */

@@ -4,7 +4,11 @@
 
 #include "eqr_model.h"
 
+/* Last tick whose frames a timebase jump discards */
+static int64_t quiet_until;
+
 void eqr_link_reset(void) {
+  quiet_until = -1000;
   eqr_m.tx_seq = 0;
   eqr_m.frame_out_count = 0;
   memset(eqr_m.rx, 0, sizeof(eqr_m.rx));
@@ -48,6 +52,7 @@ void eqr_link_enable(uint32_t old_mask, uint32_t new_mask) {
 
 void eqr_link_timebase(void) {
   for (int p = 0; p < PEER_PORTS; p++) clear_port(&eqr_m.rx[p]);
+  quiet_until = eqr_m.tick + 2;
 }
 
 static void receive(int peer, int data) {
@@ -90,6 +95,7 @@ static void receive(int peer, int data) {
 }
 
 void eqr_link_rx(const int *rx_valid, const int *rx_data) {
+  if (eqr_m.tick <= quiet_until) return;
   for (int p = 0; p < NUM_PEERS; p++) {
     if (!((eqr_m.peer_enable >> p) & 1) || !rx_valid[p]) continue;
     receive(p, rx_data[p] & 0xFFFF);

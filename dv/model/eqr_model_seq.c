@@ -213,11 +213,13 @@ static void measure_arm(uint64_t inst, int with_trigger, unsigned null_cause) {
   eqr_m.next_shot = (uint16_t)(shot + 1);
   eqr_m.last_measure_tick = eqr_m.tick;
   eqr_m.record_credits_used += tone_count(tones);
+  /* Every tone's slot takes the id; a tone the shot does not measure is settled as NONE, flagged */
   for (int t = 0; t < NUM_TONES; t++) {
-    if (!((tones >> t) & 1)) continue;
     struct slot *s = &eqr_m.slots[t][shot % SLOTS];
     s->id = shot;
-    s->valid = 0;
+    s->valid = !((tones >> t) & 1);
+    s->state = STATE_NONE;
+    s->flags = FLAG_LOST;
     s->uncertain = 0;
   }
 

@@ -355,8 +355,11 @@ static void feed_sample(int index, int64_t n, int corr_i, int corr_q, double ide
     if (w->run_flags & FLAG_OVERRANGE) eqr_event(eqr_m.tick + 4, ERR_OVERRANGE, 1, IRQ_ERROR, 0);
     if (w->run_flags & FLAG_GAP) eqr_event(eqr_m.tick + 4, ERR_GAP, 1, IRQ_ERROR, 0);
     w->status = WIN_CLOSED;
-    eqr_m.prev_end = w->n0 + 4 * (int64_t)w->length - 1;
-    eqr_m.prev_end_valid = 1;
+    /* A window that was running at a timebase jump leaves no end behind it */
+    if (w->arm_tick > eqr_m.last_jump_tick) {
+      eqr_m.prev_end = w->n0 + 4 * (int64_t)w->length - 1;
+      eqr_m.prev_end_valid = 1;
+    }
     eqr_m.open_window = -1;
   }
 }
@@ -398,12 +401,16 @@ void eqr_adc_cycle(int adc_valid, const int *adc_i, const int *adc_q, int adc_ov
         if (eqr_m.last_jump_tick >= 0 && eqr_m.tick - eqr_m.last_jump_tick <= 8)
           w->run_flags |= FLAG_TIMEBASE;
         eqr_m.open_window = index;
+        eqr_capture_open(index);
       }
     }
 
-    if (eqr_m.open_window >= 0)
+    if (eqr_m.open_window >= 0) {
+      eqr_capture_sample(eqr_m.open_window, eqr_window_at(eqr_m.open_window)->pos, adc_i[j],
+                         adc_q[j], adc_valid && ((adc_ovr >> j) & 1), !adc_valid);
       feed_sample(eqr_m.open_window, n, corr_i[j], corr_q[j], ideal_i[j], ideal_q[j], !adc_valid,
                   overrange[j]);
+    }
   }
 }
 

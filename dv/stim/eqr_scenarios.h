@@ -44,6 +44,34 @@ struct eqr_stim_config {
   double p_decay;
   double saturation_fraction;
   double gap_fraction;
+  uint64_t burst_shots;
+  uint64_t gap_shots;
+  int burst_at;
+  int gap_at;
+  void (*peers)(int64_t ts, int *rx_valid, int *rx_data);
+};
+
+/* Gap placement: random, or on the window's last ADC cycle */
+#define EQR_STIM_AT_RANDOM (-1)
+#define EQR_STIM_AT_LAST (-2)
+
+/* A readout shot as the feedline model played it */
+struct eqr_stim_shot {
+  int64_t trigger_ts;
+  int64_t first_cycle;
+  int64_t last_cycle;
+  int state[EQR_STIM_TONES];
+  int decayed;
+  int burst;
+  int gap;
+};
+
+/* A trigger as it left the design */
+struct eqr_stim_trigger_seen {
+  int64_t ts;
+  int channel;
+  int waveform;
+  int offset;
 };
 
 /* Feedline model control, used by the scenarios */
@@ -51,6 +79,10 @@ void eqr_stim_open(const struct eqr_stim_config *config, uint64_t seed);
 void eqr_stim_jump(int64_t ts);
 int eqr_stim_latencies(int *values, int capacity);
 void eqr_stim_counts(int *shots, int *saturated, int *gapped, int *decayed);
+int eqr_stim_shot_count(void);
+const struct eqr_stim_shot *eqr_stim_shot_at(int index);
+int eqr_stim_trigger_count(void);
+const struct eqr_stim_trigger_seen *eqr_stim_trigger_at(int index);
 
 /* Bench side of the scenarios beyond the fixed DPI interface */
 int eqr_scn_count(void);
@@ -58,5 +90,9 @@ const char *eqr_scn_name(int index);
 int eqr_scn_strobe(void);
 int eqr_scn_cycle_limit(void);
 void eqr_scn_close(int records_seen, int *checks, int *failures);
+void eqr_scn_capture_header(uint64_t beat);
+void eqr_scn_capture_release(int64_t trigger_ts, int64_t accepted_ts);
+void eqr_scn_record(uint64_t beat0, uint64_t beat1, uint64_t expect0, uint64_t expect1, uint64_t mask0,
+                    int64_t ts);
 
 #endif

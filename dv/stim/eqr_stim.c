@@ -1,6 +1,8 @@
 /* Eder-QRS feedline and converter model */
 #include <math.h>
 #include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "eqr_scenarios.h"
@@ -39,6 +41,13 @@ static int64_t cycle_count;
 static struct shot shots[SHOT_SLOTS];
 static int64_t window_last_cycle[WINDOW_HISTORY];
 static int window_count;
+
+static struct eqr_stim_shot *history;
+static int history_count;
+static int history_capacity;
+static struct eqr_stim_trigger_seen *trigger_log;
+static int trigger_count;
+static int trigger_capacity;
 
 static int latencies[EQR_STIM_MAX_LATENCIES];
 static int latency_count;
@@ -91,6 +100,32 @@ void eqr_stim_open(const struct eqr_stim_config *settings, uint64_t seed) {
   count_saturated = 0;
   count_gapped = 0;
   count_decayed = 0;
+  history_count = 0;
+  trigger_count = 0;
+}
+
+/* Grow a log by one entry */
+static void *grow(void *list, int count, int *capacity, size_t size) {
+  if (count < *capacity) return list;
+  *capacity = *capacity ? 2 * *capacity : 1024;
+  list = realloc(list, (size_t)*capacity * size);
+  if (!list) {
+    fprintf(stderr, "feedline: out of memory\n");
+    exit(1);
+  }
+  return list;
+}
+
+int eqr_stim_shot_count(void) { return history_count; }
+
+const struct eqr_stim_shot *eqr_stim_shot_at(int index) {
+  return index >= 0 && index < history_count ? &history[index] : 0;
+}
+
+int eqr_stim_trigger_count(void) { return trigger_count; }
+
+const struct eqr_stim_trigger_seen *eqr_stim_trigger_at(int index) {
+  return index >= 0 && index < trigger_count ? &trigger_log[index] : 0;
 }
 
 void eqr_stim_jump(int64_t ts) {
@@ -141,19 +176,28 @@ static void start_shot(int64_t ts, int offset) {
     }
   }
 
-  /* Place a saturation burst */
-  if (uniform() < config.saturation_fraction) {
+  /* Place a saturation burst, on listed shots at a fixed place */
+  int forced_burst = count_shots <= 64 && ((config.burst_shots >> (count_shots - 1)) & 1);
+  if (forced_burst || uniform() < config.saturation_fraction) {
     slot->burst_length = uniform_int(4, 24);
     slot->burst_start = slot->first_sample + uniform_int(0, 4 * config.pulse_cycles - 1);
+    if (forced_burst && config.burst_at >= 0) slot->burst_start = slot->first_sample + config.burst_at;
     count_saturated++;
   }
 
   /* Place a valid gap, a quarter of them on the last window cycle */
-  if (uniform() < config.gap_fraction) {
+  int forced_gap = count_shots <= 64 && ((config.gap_shots >> (count_shots - 1)) & 1);
+  if (forced_gap || uniform() < config.gap_fraction) {
     int64_t first_cycle = slot->first_sample / 4;
     int64_t last_cycle = (slot->end_sample - 1) / 4;
     slot->gap_length = uniform_int(1, 3);
-    if (uniform() < 0.25) {
+    if (forced_gap && config.gap_at == EQR_STIM_AT_LAST) {
+      slot->gap_cycle = last_cycle;
+      slot->gap_length = 1;
+    } else if (forced_gap && config.gap_at >= 0) {
+      slot->gap_cycle = first_cycle + config.gap_at;
+      slot->gap_length = 1;
+    } else if (uniform() < 0.25) {
       slot->gap_cycle = last_cycle;
       slot->gap_length = 1;
     } else {
@@ -161,6 +205,20 @@ static void start_shot(int64_t ts, int offset) {
     }
     count_gapped++;
   }
+
+  /* Keep the shot for the scenario checks */
+  history = grow(history, history_count, &history_capacity, sizeof *history);
+  struct eqr_stim_shot *kept = &history[history_count++];
+  memset(kept, 0, sizeof *kept);
+  kept->trigger_ts = ts;
+  kept->first_cycle = slot->first_sample / 4;
+  kept->last_cycle = (slot->end_sample - 1) / 4;
+  for (int tone = 0; tone < config.tones; tone++) {
+    kept->state[tone] = slot->state[tone];
+    if (slot->decay_sample[tone] >= 0) kept->decayed |= 1 << tone;
+  }
+  kept->burst = slot->burst_start >= 0;
+  kept->gap = slot->gap_cycle >= 0;
 
   window_last_cycle[window_count % WINDOW_HISTORY] = (slot->end_sample - 1) / 4;
   window_count++;
@@ -178,7 +236,8 @@ static void measure_latency(int64_t ts) {
 }
 
 void eqr_stim_trigger(int64_t ts, int channel, int waveform, int offset) {
-  (void)waveform;
+  trigger_log = grow(trigger_log, trigger_count, &trigger_capacity, sizeof *trigger_log);
+  trigger_log[trigger_count++] = (struct eqr_stim_trigger_seen){ts, channel, waveform, offset};
   if (channel == config.readout_channel) start_shot(ts, offset);
   if (channel == config.feedback_channel) measure_latency(ts);
 }
@@ -284,11 +343,12 @@ void eqr_stim_cycle(int64_t *ts, int *sync, int *adc_valid, int *adc_i, int *adc
       slot->active = 0;
   }
 
-  /* Keep the peer ports quiet */
+  /* Play the peers, or keep their ports quiet */
   for (int port = 0; port < EQR_STIM_PORTS; port++) {
     rx_valid[port] = 0;
     rx_data[port] = 0;
   }
+  if (config.peers) config.peers(stamp, rx_valid, rx_data);
 
   ts_next = stamp + 1;
 }

@@ -29,6 +29,7 @@ module eqr_tb;
   localparam int PREADY_LIMIT = 32;
   localparam int DRAIN_SETTLE = MAX_WINDOW + 300;
   localparam int STATUS_ADDR = 'h000C;
+  localparam int READOUT_CHANNEL = 0;
 
   typedef enum {
     HOST_FETCH,
@@ -140,6 +141,7 @@ module eqr_tb;
           return;
         end
         OP_SINK: sink.ready_percent = int'(data);
+        OP_SINK_HOLD: sink.arm_hold(int'(data));
         // The feedline model takes the new timestamp when it hands out the operation
         OP_TS_JUMP: ;
         OP_WAIT_HALT: begin
@@ -174,8 +176,8 @@ module eqr_tb;
     bus.rst_n = host != HOST_RESET;
     if (host == HOST_RESET) apb.abort();
     apb.drive(host == HOST_RESET || host == HOST_RELEASE);
-    sink.drive(host == HOST_RESET || host == HOST_RELEASE);
     adc.drive();
+    sink.drive(host == HOST_RESET || host == HOST_RELEASE, adc.ts);
   endfunction
 
   function void check_quiet_outputs();
@@ -273,6 +275,8 @@ module eqr_tb;
           drain_quiet++;
         else drain_quiet = 0;
         if (drain_quiet >= DRAIN_SETTLE) begin
+          // Shot ids may be reused once every earlier record is out
+          board.seen.delete();
           host = HOST_FETCH;
         end else if (host_elapsed >= host_limit) begin
           eqr_tb_log::error($sformatf(
@@ -317,13 +321,14 @@ module eqr_tb;
       scenario_over = 1;
     end
 
-    sink.sample();
+    sink.sample(adc.ts);
+    sink.watch(adc.ts, READOUT_CHANNEL);
     triggers.sample(adc.ts);
 
     if (!in_reset) begin
       triggers.check(adc.ts);
       frames.check(adc.ts);
-      board.check(sink);
+      board.check(sink, adc.ts);
       expected_irq = eqr_model_irq();
       if (expected_irq != -1) begin
         irq_checked++;
@@ -335,6 +340,19 @@ module eqr_tb;
 
     apb.advance();
     host_after(access_done);
+  endfunction
+
+  // Scenario selection: empty for all, one name, or a comma-separated list
+  function automatic bit listed(string list, string name);
+    int start = 0;
+    if (list == "") return 1'b1;
+    for (int index = 0; index <= list.len(); index++) begin
+      if (index == list.len() || list[index] == ",") begin
+        if (list.substr(start, index - 1) == name) return 1'b1;
+        start = index + 1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Run one named scenario from reset
@@ -366,6 +384,7 @@ module eqr_tb;
     sink.beats = 0;
     sink.stalls = 0;
     sink.ready_percent = 100;
+    sink.arm_hold(-1);
     host = HOST_RESET;
     host_count = BENCH_RESET_CYCLES;
 
@@ -438,6 +457,7 @@ module eqr_tb;
 
   initial begin
     string selected;
+    string excluded;
     int seed;
     int passed_count;
     int failed_count;
@@ -457,6 +477,7 @@ module eqr_tb;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", selected)) selected = "";
+    if (!$value$plusargs("exclude=%s", excluded)) excluded = "";
     $display("Eder-QRS testbench: %0d tones, window %0d, %0d peers, seed %0d", NUM_TONES,
              MAX_WINDOW, NUM_PEERS, seed);
 
@@ -465,7 +486,7 @@ module eqr_tb;
     for (int index = 0; index < eqr_scn_count(); index++) begin
       string name;
       name = eqr_scn_name(index);
-      if (selected != "" && selected != name) continue;
+      if (!listed(selected, name) || (excluded != "" && listed(excluded, name))) continue;
       run_scenario(name, seed, passed);
       if (passed) passed_count++;
       else failed_count++;

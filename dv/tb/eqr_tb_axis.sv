@@ -23,11 +23,38 @@ package eqr_tb_axis_pkg;
     eqr_tb_capture_t captures[$];
     int beats;
     int stalls;
+    int hold_delay;
+    bit hold_active;
+    longint hold_trigger;
+    longint hold_release;
 
     function new(virtual eqr_tb_if bus);
       this.bus = bus;
       ready_percent = 100;
+      hold_delay = -1;
       random_state = 32'h0BAD_5EED;
+    endfunction
+
+    // Hold the next final capture beat until a set delay after the next readout trigger
+    function void arm_hold(int delay);
+      hold_delay   = delay;
+      hold_active  = 1'b0;
+      hold_trigger = -1;
+      hold_release = -1;
+    endfunction
+
+    function bit final_capture_beat();
+      return bus.m_axis_tvalid && bus.m_axis_tlast && packet.size() > 0 && packet[0][3:0] == 4'd2 &&
+          packet[0][7];
+    endfunction
+
+    // Start the release count on a readout trigger seen while holding
+    function void watch(longint now, int readout_channel);
+      if (hold_active && hold_trigger < 0 && bus.trig_valid && int'(bus.trig_channel) == readout_channel)
+      begin
+        hold_trigger = now;
+        hold_release = now + longint'(hold_delay);
+      end
     endfunction
 
     function void flush();
@@ -41,18 +68,30 @@ package eqr_tb_axis_pkg;
       return int'({16'h0, random_state[31:16]} % 32'd100);
     endfunction
 
-    function void drive(bit in_reset);
+    function void drive(bit in_reset, longint now);
+      if (!in_reset && hold_delay >= 0 && final_capture_beat()) begin
+        hold_active = 1'b1;
+        if (hold_release >= 0 && now > hold_release)
+          eqr_tb_log::error($sformatf("held capture beat due at ts %0d", hold_release));
+        bus.m_axis_tready = hold_release >= 0 && now >= hold_release;
+        return;
+      end
       bus.m_axis_tready = in_reset || draw_percent() < ready_percent;
     endfunction
 
     // Collect an accepted beat into a record or capture packet
-    function void sample ();
+    function void sample (longint now);
       logic [63:0] data;
       logic [ 3:0] kind;
       if (!bus.m_axis_tvalid) return;
       if (!bus.m_axis_tready) begin
         stalls++;
         return;
+      end
+      if (hold_active && bus.m_axis_tlast) begin
+        eqr_scn_capture_release(hold_trigger, now);
+        hold_active = 1'b0;
+        hold_delay  = -1;
       end
       data = bus.m_axis_tdata;
       beats++;
@@ -72,7 +111,11 @@ package eqr_tb_axis_pkg;
         end
       end else if (kind == 4'd2) begin
         captures.push_back('{beat: data, last: bus.m_axis_tlast});
-        if (bus.m_axis_tlast) packet.delete();
+        if (packet.size() == 1) eqr_scn_capture_header(data);
+        if (bus.m_axis_tlast) begin
+          if (packet[0][7]) eqr_model_capture_done();
+          packet.delete();
+        end
       end else begin
         eqr_tb_log::error($sformatf(
                           "stream beat 0x%016h starts a packet of unknown type %0d", data, kind));

@@ -17,6 +17,19 @@ package eqr_tb_pkg;
     input int unsigned data,
     input int slverr
   );
+  import "DPI-C" function void eqr_scn_record(
+    input longint unsigned beat0,
+    input longint unsigned beat1,
+    input longint unsigned expect0,
+    input longint unsigned expect1,
+    input longint unsigned mask0,
+    input longint ts
+  );
+  import "DPI-C" function void eqr_scn_capture_header(input longint unsigned beat);
+  import "DPI-C" function void eqr_scn_capture_release(
+    input longint trigger_ts,
+    input longint accepted_ts
+  );
   import "DPI-C" function int eqr_scn_count();
   import "DPI-C" function string eqr_scn_name(input int index);
   import "DPI-C" function int eqr_scn_strobe();
@@ -91,6 +104,7 @@ package eqr_tb_pkg;
     input longint ts,
     input int record_done
   );
+  import "DPI-C" function void eqr_model_capture_done();
   import "DPI-C" function void eqr_model_report();
 
   // Host operation kinds
@@ -103,6 +117,7 @@ package eqr_tb_pkg;
   localparam int OP_TS_JUMP = 6;
   localparam int OP_WAIT_HALT = 7;
   localparam int OP_DRAIN = 8;
+  localparam int OP_SINK_HOLD = 9;
 
   localparam int PRINT_LIMIT = 25;
 

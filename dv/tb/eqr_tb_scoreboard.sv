@@ -64,9 +64,10 @@ package eqr_tb_scoreboard_pkg;
       return difference > 64'sd1000000000 ? 1000000000 : int'(difference);
     endfunction
 
-    function void compare(eqr_tb_record_t record, eqr_tb_expected_record_t item);
+    function void compare(eqr_tb_record_t record, eqr_tb_expected_record_t item, longint now);
       int error_i;
       int error_q;
+      eqr_scn_record(record.beat0, record.beat1, item.beat0, item.beat1, item.mask0, now);
       error_i = deviation(record.beat1[31:0], item.beat1[31:0]);
       error_q = deviation(record.beat1[63:32], item.beat1[63:32]);
       compared++;
@@ -99,7 +100,7 @@ package eqr_tb_scoreboard_pkg;
                           ));
     endfunction
 
-    function void check(eqr_tb_axis sink);
+    function void check(eqr_tb_axis sink, longint now);
       eqr_tb_expected_record_t item;
       longint unsigned beat0;
       longint unsigned beat1;
@@ -128,7 +129,7 @@ package eqr_tb_scoreboard_pkg;
         record = sink.records.pop_front();
         records++;
         check_format(record);
-        compare(record, expected.pop_front());
+        compare(record, expected.pop_front(), now);
       end
       while (sink.captures.size() > 0 && expected_captures.size() > 0) begin
         eqr_tb_capture_t seen_beat;

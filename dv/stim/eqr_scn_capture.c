@@ -1,0 +1,243 @@
+/* Eder-QRS capture and stream share scenarios */
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "eqr_scn_lib.h"
+
+#define HEADER_LOG 4096
+#define ROWS_PER_PACKET 16
+#define MID_LENGTH (EQR_MAX_WINDOW < 128 ? EQR_MAX_WINDOW : 128)
+
+struct capture_header {
+  unsigned shot;
+  int first_row;
+  int beats;
+  int last;
+};
+
+static struct capture_header headers[HEADER_LOG];
+static int header_count;
+
+/* Expected capture outcome per shot: 1 sent, 0 dropped */
+static int capture_shots;
+static int capture_kept[16];
+static int capture_length;
+
+void eqr_scn_capture_header(uint64_t beat) {
+  if (header_count >= HEADER_LOG) return;
+  headers[header_count++] = (struct capture_header){
+      (unsigned)(beat >> 8) & 0xFFFFu, (int)(beat >> 24) & 0x1FF, (int)((beat >> 33) & 0x3F) + 1,
+      (int)(beat >> 7) & 1};
+}
+
+void capture_log_clear(void) { header_count = 0; }
+
+/* Packets seen for a shot since the log was cleared */
+int capture_packets_of(unsigned shot) {
+  int count = 0;
+  for (int index = 0; index < header_count; index++) count += headers[index].shot == shot;
+  return count;
+}
+
+static void capture_open(int length) {
+  header_count = 0;
+  capture_shots = 0;
+  capture_length = length;
+  memset(capture_kept, 0, sizeof capture_kept);
+}
+
+static uint64_t ins_measure_capture(uint32_t t, int offset, int reg, int tones, int length) {
+  return ins_measure(BASE_TREF, t, offset, reg, tones, length) | EQR_F_CAPTURE(1);
+}
+
+/* Cable delay of 6 cycles and 1 sample, swapped in on its own */
+static void set_delay(void) {
+  write_reg(EQR_DELAY, 6u | 1u << 8);
+  write_reg(EQR_CTRL, EQR_CTRL_SWAP);
+  idle(8);
+  expect_reg(EQR_STATUS, 0, EQR_STATUS_SWAP_PENDING);
+  write_reg(EQR_IRQ_STATUS, 0x3Fu);
+}
+
+/* Check the packet headers of every shot against the expected outcome */
+static void check_captures(void) {
+  int packets = (capture_length + ROWS_PER_PACKET - 1) / ROWS_PER_PACKET;
+  int seen_per_shot[16] = {0};
+  int bad = 0;
+  for (int index = 0; index < header_count; index++) {
+    const struct capture_header *entry = &headers[index];
+    if (entry->shot >= 16) {
+      bad++;
+      continue;
+    }
+    int packet = seen_per_shot[entry->shot]++;
+    int rows = capture_length - packet * ROWS_PER_PACKET;
+    if (rows > ROWS_PER_PACKET) rows = ROWS_PER_PACKET;
+    if (entry->first_row != packet * ROWS_PER_PACKET || entry->beats != 2 * rows ||
+        entry->last != (packet == packets - 1)) {
+      if (bad < 8)
+        report("shot %u packet %d: first row %d, %d beats, last %d; expected row %d, %d beats, last %d",
+               entry->shot, packet, entry->first_row, entry->beats, entry->last, packet * ROWS_PER_PACKET,
+               2 * rows, packet == packets - 1);
+      bad++;
+    }
+  }
+  checkf(bad == 0, "%d capture packet headers out of place", bad);
+  for (int shot = 0; shot < capture_shots; shot++)
+    checkf(seen_per_shot[shot] == (capture_kept[shot] ? packets : 0), "shot %d: %d capture packets, expected %d",
+           shot, seen_per_shot[shot], capture_kept[shot] ? packets : 0);
+  report("%d capture packets of %d rows per window seen", header_count, capture_length);
+}
+
+/* Full-length windows starting on every sample of a cycle */
+static void build_capture_unaligned(void) {
+  int tones = EQR_NUM_TONES;
+  int length = EQR_MAX_WINDOW;
+  int period = 4 * length + 200;
+  default_stim(tones, length);
+  capture_open(length);
+  set_delay();
+
+  uint64_t program[24];
+  int pc = 0;
+  program[pc++] = ins_setref(BASE_NOW, 48);
+  for (int offset = 0; offset < 4; offset++) {
+    program[pc++] = ins_measure_capture(0, offset, 0, all_tones(tones), length);
+    int wait_at = pc;
+    program[pc++] = ins_wait(0, all_tones(tones), (uint32_t)(2 * period), wait_at + 2);
+    program[pc] = ins_branch(0, 0, 0, EQR_POLICY_DEFAULT, pc + 1, pc + 1);
+    pc++;
+    program[pc++] = ins_setref(BASE_TREF, (uint32_t)period);
+    capture_kept[capture_shots++] = 1;
+  }
+  program[pc++] = ins_halt();
+  load_program(program, pc);
+  write_reg(EQR_START_PC, 0);
+  note("four windows of MAX_WINDOW cycles, first sample 1, 2, 3 and 0 modulo 4");
+  run_to_halt(8 * period, EQR_STATE_HALTED);
+  drain(4 * period);
+  expect_reg(EQR_ERR(EQR_ERR_CAPTURE_DROP), 0, 0xFFFFFFFFu);
+  expected_records = 4 * tones;
+}
+
+/* Sink stalled: captures drop, records wait in the FIFO */
+static void build_capture_stall(void) {
+  int tones = EQR_NUM_TONES;
+  int length = MID_LENGTH;
+  int stalled_shots = 6;
+  default_stim(tones, length);
+  capture_open(length);
+  set_delay();
+
+  uint64_t program[] = {
+      ins_set(1, stalled_shots),
+      ins_setref(BASE_NOW, 48),
+      ins_measure_capture(0, 1, 0, all_tones(tones), length),
+      ins_setref(BASE_TREF, (uint32_t)(length + 100)),
+      ins_loop(1, 2),
+      ins_halt(),
+  };
+  load_program(program, 6);
+  write_reg(EQR_START_PC, 0);
+  sink(0);
+  note("six captures with the sink stalled");
+  run_to_halt(10 * (length + 100) + 2000, EQR_STATE_HALTED);
+  idle(stalled_shots * (length + 100) + 400);
+  expect_reg(EQR_ERR(EQR_ERR_CAPTURE_DROP), (uint32_t)(stalled_shots - 1), 0xFFFFFFFFu);
+  capture_kept[capture_shots++] = 1;
+  for (int shot = 1; shot < stalled_shots; shot++) capture_kept[capture_shots++] = 0;
+
+  note("sink released, then two captures far apart");
+  sink(100);
+  drain(20000);
+  uint64_t spaced[] = {
+      ins_set(1, 2),
+      ins_setref(BASE_NOW, 48),
+      ins_measure_capture(0, 2, 0, all_tones(tones), length),
+      ins_setref(BASE_TREF, (uint32_t)(4 * length + 200)),
+      ins_loop(1, 2),
+      ins_halt(),
+  };
+  load_program(spaced, 6);
+  run_to_halt(20 * length + 2000, EQR_STATE_HALTED);
+  drain(20000);
+  capture_kept[capture_shots++] = 1;
+  capture_kept[capture_shots++] = 1;
+  expect_reg(EQR_ERR(EQR_ERR_CAPTURE_DROP), (uint32_t)(stalled_shots - 1), 0xFFFFFFFFu);
+  expected_records = (stalled_shots + 2) * tones;
+}
+
+/* Two windows back to back: the second finds the buffer busy */
+static void build_capture_back_to_back(void) {
+  int tones = EQR_NUM_TONES;
+  int length = MID_LENGTH;
+  default_stim(tones, length);
+  capture_open(length);
+  set_delay();
+
+  uint64_t program[] = {
+      ins_setref(BASE_NOW, 48),
+      ins_measure_capture(0, 3, 0, all_tones(tones), length),
+      ins_setref(BASE_TREF, (uint32_t)length),
+      ins_measure_capture(0, 3, 1, all_tones(tones), length),
+      ins_setref(BASE_TREF, (uint32_t)(4 * length + 300)),
+      ins_measure_capture(0, 3, 2, all_tones(tones), length),
+      ins_wait(2, all_tones(tones), (uint32_t)(8 * length), 7),
+      ins_halt(),
+  };
+  load_program(program, 8);
+  write_reg(EQR_START_PC, 0);
+  note("back-to-back captures, then one after the buffer is free");
+  run_to_halt(20 * length + 2000, EQR_STATE_HALTED);
+  drain(20000);
+  expect_reg(EQR_ERR(EQR_ERR_CAPTURE_DROP), 1, 0xFFFFFFFFu);
+  capture_kept[capture_shots++] = 1;
+  capture_kept[capture_shots++] = 0;
+  capture_kept[capture_shots++] = 1;
+  expected_records = 3 * tones;
+}
+
+static void finish_capture(void) { check_captures(); }
+
+/* Minimum windows back to back on every tone while the sink stalls */
+static void build_stream_share(void) {
+  int tones = EQR_NUM_TONES;
+  int shots = 300;
+  struct profile shape = {tones, 32, 0, 0, 1, 0};
+  default_stim(tones, shape.length);
+  capture_open(32);
+  backpressure_program(&shape, shots, 32);
+  sink(70);
+  note("300 windows of 32 cycles back to back, sink ready 70 percent");
+  run_to_halt(shots * 32 + 20000, EQR_STATE_HALTED);
+  expect_reg(EQR_ERR(EQR_ERR_LATE), 0, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_ABORTED), 0, 0xFFFFFFFFu);
+  expect_reg(EQR_NEXT_SHOT, (uint32_t)shots, 0xFFFFu);
+  sink(100);
+  drain(20000);
+  expected_records = shots * tones;
+}
+
+static void finish_stream_share(void) {
+  int64_t first = 0, last = 0;
+  int count = seen_triggers_on(READOUT_CHANNEL, -1, &first);
+  for (int index = 0; index < seen_trigger_count(); index++) {
+    const struct eqr_stim_trigger_seen *entry = seen_trigger_at(index);
+    if (entry->channel == READOUT_CHANNEL) last = entry->ts;
+  }
+  checkf(count == 300, "%d readout triggers, expected 300", count);
+  checkf(count < 2 || last - first == 32 * (count - 1), "readouts every 32 cycles without a stall (%lld cycles)",
+         (long long)(last - first));
+  checkf(header_count == 0, "no capture packets (%d seen)", header_count);
+}
+
+const struct scenario eqr_capture_scenarios[] = {
+    {"capture_unaligned", build_capture_unaligned, finish_capture},
+    {"capture_stall", build_capture_stall, finish_capture},
+    {"capture_back_to_back", build_capture_back_to_back, finish_capture},
+    {"stream_share", build_stream_share, finish_stream_share},
+};
+
+const int eqr_capture_scenario_count = (int)(sizeof eqr_capture_scenarios / sizeof eqr_capture_scenarios[0]);

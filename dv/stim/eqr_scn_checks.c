@@ -1,0 +1,527 @@
+/* Eder-QRS directed checks */
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "eqr_scn_lib.h"
+
+#define SHORT_LENGTH 32
+#define SHOT_PERIOD 150
+#define LONG_TIMEOUT 2000
+
+static int scenario_tones;
+
+static void swap_in(void) {
+  write_reg(EQR_CTRL, EQR_CTRL_SWAP);
+  idle(8);
+  expect_reg(EQR_STATUS, 0, EQR_STATUS_SWAP_PENDING);
+  write_reg(EQR_IRQ_STATUS, 0x3Fu);
+}
+
+/* Load the calibration with only the kernel entries a short window uses */
+static void load_short(const struct profile *shape) {
+  derive_calibration(shape);
+  note("loading calibration and short kernels");
+  write_front();
+  for (int tone = 0; tone < shape->tones; tone++) {
+    write_tone_registers(tone);
+    for (int index = 0; index < shape->length; index++)
+      write_word(EQR_KERNEL(tone, index), kernel_word(&cal[tone], index));
+  }
+  swap_in();
+}
+
+static uint32_t q14(double value) { return (uint32_t)clamp16(16384.0 * value) & 0xFFFFu; }
+
+static uint32_t pair16(uint32_t low, uint32_t high) { return (low & 0xFFFFu) | (high & 0xFFFFu) << 16; }
+
+static uint32_t dc_pair(int dc_i, int dc_q) { return ((uint32_t)dc_i & 0xFFFu) | ((uint32_t)dc_q & 0xFFFu) << 16; }
+
+/* IQ correction with a full matrix */
+#define MATRIX_SHOTS 3
+
+struct matrix_run {
+  int sign;
+  int clean_dc_i, clean_dc_q;
+  int clip_dc_i, clip_dc_q;
+};
+
+/* The clipping offsets alone put I' near 8,070 LSB, so the signal takes it over 8,191 now and then */
+static const struct matrix_run matrix_runs[] = {
+    {-1, 37, -53, -2048, 2047},
+    {1, -41, 29, -2048, -2048},
+};
+
+#define MATRIX_RUNS ((int)(sizeof matrix_runs / sizeof matrix_runs[0]))
+
+static void build_iq_matrix(void) {
+  int tones = EQR_NUM_TONES;
+  struct profile shape = {tones, SHORT_LENGTH, 0, 0, 1, 0};
+  default_stim(tones, shape.length);
+  stim.noise_sigma = 30.0;
+  stim.p_decay = 0.0;
+  for (int tone = 0; tone < tones; tone++) stim.amplitude[tone] = 850.0 / tones * (1.0 - 0.04 * tone);
+  load_short(&shape);
+
+  for (int run = 0; run < MATRIX_RUNS; run++) {
+    const struct matrix_run *entry = &matrix_runs[run];
+    write_reg(EQR_IQ_M0, pair16(q14(1.99), q14(1.95 * entry->sign)));
+    write_reg(EQR_IQ_M1, pair16(q14(1.3 * entry->sign), q14(1.7)));
+
+    note(entry->sign < 0 ? "negative m01 and m10, small DC offsets" : "positive m01 and m10, small DC offsets");
+    write_reg(EQR_DC, dc_pair(entry->clean_dc_i, entry->clean_dc_q));
+    swap_in();
+    backpressure_program(&shape, MATRIX_SHOTS, SHOT_PERIOD);
+    run_to_halt(10000, EQR_STATE_HALTED);
+    drain(10000);
+
+    note("large DC offsets, corrected samples clip");
+    write_reg(EQR_DC, dc_pair(entry->clip_dc_i, entry->clip_dc_q));
+    swap_in();
+    backpressure_program(&shape, MATRIX_SHOTS, SHOT_PERIOD);
+    run_to_halt(10000, EQR_STATE_HALTED);
+    drain(10000);
+    read_reg(EQR_ERR(EQR_ERR_OVERRANGE));
+  }
+  scenario_tones = tones;
+  expected_records = 4 * MATRIX_SHOTS * tones;
+}
+
+static void finish_iq_matrix(void) {
+  int clipped[MATRIX_RUNS] = {0};
+  int exact = 0;
+  for (int index = 0; index < seen_record_count(); index++) {
+    const struct seen_record *entry = seen_record_at(index);
+    unsigned shot = REC_SHOT(entry->beat0);
+    int run = (int)shot / (2 * MATRIX_SHOTS);
+    int clip_group = ((int)shot / MATRIX_SHOTS) % 2;
+    unsigned flags = REC_FLAGS(entry->beat0);
+    if (entry->beat1 == entry->expect1)
+      exact++;
+    else
+      checkf(0, "shot %u tone %d IQ (%d, %d), model (%d, %d)", shot, REC_TONE(entry->beat0), REC_I(entry->beat1),
+             REC_Q(entry->beat1), REC_I(entry->expect1), REC_Q(entry->expect1));
+    if (run >= MATRIX_RUNS) {
+      checkf(0, "record of shot %u outside the plan", shot);
+      continue;
+    }
+    if (clip_group)
+      clipped[run] += (flags & EQR_FLAG_OVERRANGE) != 0;
+    else
+      checkf(!(flags & EQR_FLAG_OVERRANGE), "shot %u tone %d: no correction clip with small offsets", shot,
+             REC_TONE(entry->beat0));
+  }
+  report("%d of %d records match the model IQ to the bit", exact, seen_record_count());
+  for (int run = 0; run < MATRIX_RUNS; run++) {
+    report("run %d: %d records with OVERRANGE from correction clips", run, clipped[run]);
+    checkf(clipped[run] >= scenario_tones, "run %d: a clipping window flags OVERRANGE on its tones", run);
+  }
+}
+
+/* Discriminator input clipping */
+#define SATURATION_SHOTS 6
+#define SATURATION_GUARD 2000
+#define SATURATION_CONF_LO 10000
+#define SATURATION_CONF_HI 40000
+#define LEAK_LEVEL 60000
+#define NCO_TURN_35 0x18E38E39u
+
+struct saturation_run {
+  int32_t centre_i, centre_q;
+  double angle;
+  double gain;
+};
+
+/* Each rotation puts the 0/1 boundary between a clipped state 1 point and where it would be unclipped */
+static const struct saturation_run saturation_runs[] = {
+    {20000, -30000, -53.0, 0.9},
+    {-15000, 25000, -48.0, 1.1},
+};
+
+#define SATURATION_RUNS ((int)(sizeof saturation_runs / sizeof saturation_runs[0]))
+
+static int saturation_shift[EQR_STIM_TONES];
+
+static void saturation_registers(const struct saturation_run *entry, int tones) {
+  double radians = entry->angle * M_PI / 180.0;
+  uint32_t rot_re = (uint32_t)clamp16(UNIT_WEIGHT * entry->gain * cos(radians));
+  uint32_t rot_im = (uint32_t)clamp16(UNIT_WEIGHT * entry->gain * sin(radians));
+  for (int tone = 0; tone < tones; tone++) {
+    write_reg(EQR_NCO_PHASE(tone), NCO_TURN_35);
+    write_reg(EQR_DISC_SHIFT(tone), (uint32_t)saturation_shift[tone]);
+    write_reg(EQR_CENTRE_I(tone), (uint32_t)entry->centre_i & 0x3FFFFu);
+    write_reg(EQR_CENTRE_Q(tone), (uint32_t)entry->centre_q & 0x3FFFFu);
+    write_reg(EQR_ROT(tone), pair16(rot_re, rot_im));
+    write_reg(EQR_B01(tone), pair16(32767, 0));
+    write_reg(EQR_E01(tone), 0);
+    write_reg(EQR_B02(tone), pair16(0, 32767));
+    write_reg(EQR_E02(tone), (uint32_t)-LEAK_LEVEL & 0xFFFFFu);
+    write_reg(EQR_B12(tone), pair16(0, 32767));
+    write_reg(EQR_E12(tone), (uint32_t)-LEAK_LEVEL & 0xFFFFFu);
+    write_reg(EQR_GUARD(tone), SATURATION_GUARD);
+    write_reg(EQR_CONF_LO(tone), SATURATION_CONF_LO);
+    write_reg(EQR_CONF_HI(tone), SATURATION_CONF_HI);
+    write_reg(EQR_RADIUS2_LO(tone), 0xFFFFFFFFu);
+    write_reg(EQR_RADIUS2_HI(tone), 0xFFu);
+  }
+  swap_in();
+}
+
+static void build_disc_saturation(void) {
+  int tones = EQR_NUM_TONES;
+  struct profile shape = {tones, SHORT_LENGTH, 0, 0, 1, 0};
+  default_stim(tones, shape.length);
+  stim.p_decay = 0.0;
+  load_short(&shape);
+
+  /* A shift 4 below the calibrated one puts the state points at 8 to 16 times 2^14 */
+  for (int tone = 0; tone < tones; tone++) saturation_shift[tone] = cal[tone].shift >= 4 ? cal[tone].shift - 4 : 0;
+  for (int run = 0; run < SATURATION_RUNS; run++) {
+    note(run == 0 ? "centre (+, -), rotation -53 degrees" : "centre (-, +), rotation -48 degrees");
+    saturation_registers(&saturation_runs[run], tones);
+    backpressure_program(&shape, SATURATION_SHOTS, 100);
+    run_to_halt(10000, EQR_STATE_HALTED);
+    drain(10000);
+    read_reg(EQR_ERR(EQR_ERR_GUARD));
+  }
+  scenario_tones = tones;
+  expected_records = SATURATION_RUNS * SATURATION_SHOTS * tones;
+}
+
+/* State and margin of a point, rows in order */
+static int region_of(double s01, double s02, double s12, double *margin) {
+  if (s01 < 0 && s02 < 0) {
+    *margin = fmin(fabs(s01), fabs(s02));
+    return 0;
+  }
+  if (s01 >= 0 && s12 < 0) {
+    *margin = fmin(fabs(s01), fabs(s12));
+    return 1;
+  }
+  if (s02 >= 0 && s12 >= 0) {
+    *margin = fmin(fabs(s02), fabs(s12));
+    return 2;
+  }
+  *margin = 0.0;
+  return STATE_NONE;
+}
+
+static double limit(double value, int bits) {
+  double high = ldexp(1.0, bits - 1) - 1.0;
+  double low = -ldexp(1.0, bits - 1);
+  return value > high ? high : value < low ? low : value;
+}
+
+/* Discriminate a z point with the run's settings, limiting z, u and v when asked */
+static int classify(const struct saturation_run *entry, double z_re, double z_im, int clip, double *margin) {
+  double radians = entry->angle * M_PI / 180.0;
+  double rot_re = clamp16(UNIT_WEIGHT * entry->gain * cos(radians)) / UNIT_WEIGHT;
+  double rot_im = clamp16(UNIT_WEIGHT * entry->gain * sin(radians)) / UNIT_WEIGHT;
+  if (clip) {
+    z_re = limit(z_re, 18);
+    z_im = limit(z_im, 18);
+  }
+  double x = z_re - entry->centre_i;
+  double y = z_im - entry->centre_q;
+  double u = rot_re * x - rot_im * y;
+  double v = rot_re * y + rot_im * x;
+  if (clip) {
+    u = limit(u, 20);
+    v = limit(v, 20);
+  }
+  double a = 32767.0 / 32768.0;
+  return region_of(a * u, a * v - LEAK_LEVEL, a * v - LEAK_LEVEL, margin);
+}
+
+static void finish_disc_saturation(void) {
+  int saturated = 0;
+  int moved = 0;
+  int compared = 0;
+  for (int index = 0; index < seen_record_count(); index++) {
+    const struct seen_record *entry = seen_record_at(index);
+    unsigned shot = REC_SHOT(entry->beat0);
+    int tone = REC_TONE(entry->beat0);
+    int run = (int)shot / SATURATION_SHOTS;
+    unsigned flags = REC_FLAGS(entry->beat0);
+    if (run >= SATURATION_RUNS || tone >= scenario_tones) {
+      checkf(0, "record of shot %u tone %d outside the plan", shot, tone);
+      continue;
+    }
+    const struct saturation_run *settings = &saturation_runs[run];
+
+    /* Rebuild z from the 32-bit output, which carries the sum to within half an output LSB */
+    int step = 16 + log2_int(EQR_MAX_WINDOW) - saturation_shift[tone];
+    double z_re = ldexp((double)REC_I(entry->beat1), step);
+    double z_im = ldexp((double)REC_Q(entry->beat1), step);
+    double z_tol = ldexp(0.5, step) + 1.0;
+    double s_tol = 2.0 * (settings->gain * z_tol + 1.0) + 2.0;
+    double edge = ldexp(1.0, 17);
+    double largest = fmax(fabs(z_re), fabs(z_im));
+
+    if (largest > edge + z_tol) {
+      checkf(flags & EQR_FLAG_SATURATED, "shot %u tone %d: z (%.0f, %.0f) clips, SATURATED expected", shot, tone,
+             z_re, z_im);
+      saturated += (flags & EQR_FLAG_SATURATED) != 0;
+    }
+
+    double clipped_margin, free_margin;
+    int clipped_state = classify(settings, z_re, z_im, 1, &clipped_margin);
+    int free_state = classify(settings, z_re, z_im, 0, &free_margin);
+    if (clipped_margin < SATURATION_GUARD + s_tol) continue;
+    compared++;
+    checkf(REC_STATE(entry->beat0) == clipped_state, "shot %u tone %d: state %d, the clipped point gives %d", shot,
+           tone, REC_STATE(entry->beat0), clipped_state);
+    if (free_state != clipped_state && free_margin > s_tol) moved++;
+  }
+  report("%d records saturated, %d states compared, %d decided differently by the clip", saturated, compared,
+         moved);
+  checkf(saturated >= SATURATION_RUNS * SATURATION_SHOTS, "SATURATED on every shot's clipping tones (%d)",
+         saturated);
+  checkf(moved > 0, "some state depends on the clip, so the check tells the two points apart");
+}
+
+/* Capture buffer release at c + 4 and c + 5 */
+#define CAPTURE_DELAY 6
+#define CAPTURE_GAP 300
+#define RELEASE_KEPT (CAPTURE_DELAY + 4)
+#define RELEASE_DROPPED (CAPTURE_DELAY + 5)
+
+static int release_count;
+static int64_t release_trigger[4];
+static int64_t release_accepted[4];
+
+void eqr_scn_capture_release(int64_t trigger_ts, int64_t accepted_ts) {
+  if (release_count < 4) {
+    release_trigger[release_count] = trigger_ts;
+    release_accepted[release_count] = accepted_ts;
+  }
+  release_count++;
+}
+
+static void capture_pair(int tones, int hold) {
+  int mask = all_tones(tones);
+  uint64_t capture = EQR_F_CAPTURE(1);
+  uint64_t program[] = {
+      ins_setref(BASE_NOW, 48),
+      ins_measure(BASE_TREF, 0, 0, 0, mask, SHORT_LENGTH) | capture,
+      ins_measure(BASE_TREF, CAPTURE_GAP, 0, 1, mask, SHORT_LENGTH) | capture,
+      ins_halt(),
+  };
+  load_program(program, (int)(sizeof program / sizeof program[0]));
+  write_reg(EQR_START_PC, 0);
+  sink_hold(hold);
+  run_to_halt(2000, EQR_STATE_HALTED);
+  drain(10000);
+}
+
+static void build_capture_release(void) {
+  int tones = EQR_NUM_TONES;
+  struct profile shape = {tones, SHORT_LENGTH, 0, 0, 1, 0};
+  default_stim(tones, shape.length);
+  stim.delay_cycles = CAPTURE_DELAY;
+  stim.delay_samples = 0;
+  load_short(&shape);
+  capture_log_clear();
+  release_count = 0;
+
+  note("last beat of shot 0's capture accepted at c + 4 of shot 1");
+  capture_pair(tones, RELEASE_KEPT);
+  expect_reg(EQR_ERR(EQR_ERR_CAPTURE_DROP), 0, 0xFFFFFFFFu);
+
+  note("last beat of shot 2's capture accepted at c + 5 of shot 3");
+  capture_pair(tones, RELEASE_DROPPED);
+  expect_reg(EQR_ERR(EQR_ERR_CAPTURE_DROP), 1, 0xFFFFFFFFu);
+  scenario_tones = tones;
+  expected_records = 4 * tones;
+}
+
+static void finish_capture_release(void) {
+  static const int delays[2] = {RELEASE_KEPT, RELEASE_DROPPED};
+  int packets = (SHORT_LENGTH + 15) / 16;
+  checkf(release_count == 2, "%d held capture beats released, expected 2", release_count);
+  for (int pair = 0; pair < 2 && pair < release_count; pair++) {
+    const struct eqr_stim_trigger_seen *readout = 0;
+    int seen = 0;
+    for (int index = 0; index < seen_trigger_count(); index++) {
+      const struct eqr_stim_trigger_seen *entry = seen_trigger_at(index);
+      if (entry->channel == READOUT_CHANNEL && seen++ == 2 * pair + 1) readout = entry;
+    }
+    checkf(readout && readout->ts == release_trigger[pair], "pair %d: release counted from shot %d's readout",
+           pair, 2 * pair + 1);
+    checkf(release_accepted[pair] == release_trigger[pair] + delays[pair],
+           "pair %d: last beat accepted at %lld, planned %lld (c + %d)", pair, (long long)release_accepted[pair],
+           (long long)(release_trigger[pair] + delays[pair]), delays[pair] - CAPTURE_DELAY);
+  }
+  checkf(capture_packets_of(0) == packets, "shot 0 capture sent (%d packets)", capture_packets_of(0));
+  checkf(capture_packets_of(1) == packets, "shot 1 capture kept at c + 4 (%d packets)", capture_packets_of(1));
+  checkf(capture_packets_of(2) == packets, "shot 2 capture sent (%d packets)", capture_packets_of(2));
+  checkf(capture_packets_of(3) == 0, "shot 3 capture dropped at c + 5 (%d packets)", capture_packets_of(3));
+}
+
+/* NEXT_SHOT while a window is in flight */
+#define BUSY_SETREF 300
+#define BUSY_SHOT 0x1234u
+
+static void single_shot(int tones) {
+  uint64_t program[] = {
+      ins_setref(BASE_NOW, BUSY_SETREF),
+      ins_measure(BASE_TREF, 0, 0, 0, all_tones(tones), SHORT_LENGTH),
+      ins_halt(),
+  };
+  load_program(program, (int)(sizeof program / sizeof program[0]));
+  write_reg(EQR_START_PC, 0);
+}
+
+static void build_next_shot_busy(void) {
+  int tones = EQR_NUM_TONES;
+  struct profile shape = {tones, SHORT_LENGTH, 0, 0, 1, 0};
+  default_stim(tones, shape.length);
+  load_short(&shape);
+
+  note("halted with shot 0 queued");
+  single_shot(tones);
+  run_to_halt(2000, EQR_STATE_HALTED);
+  expect_reg(EQR_STATUS, EQR_STATE_HALTED | EQR_STATUS_BUSY, EQR_STATUS_STATE_MASK | EQR_STATUS_BUSY);
+  expect_error_write(EQR_NEXT_SHOT, BUSY_SHOT);
+  expect_reg(EQR_NEXT_SHOT, 1, 0xFFFFFFFFu);
+
+  note("halted with shot 0 on the feedline");
+  idle(BUSY_SETREF);
+  expect_reg(EQR_STATUS, EQR_STATE_HALTED | EQR_STATUS_BUSY, EQR_STATUS_STATE_MASK | EQR_STATUS_BUSY);
+  expect_error_write(EQR_NEXT_SHOT, BUSY_SHOT);
+  expect_reg(EQR_NEXT_SHOT, 1, 0xFFFFFFFFu);
+
+  note("datapath idle, the write is taken");
+  drain(10000);
+  expect_reg(EQR_STATUS, EQR_STATE_HALTED, EQR_STATUS_STATE_MASK | EQR_STATUS_BUSY);
+  expect_write_ok(EQR_NEXT_SHOT, BUSY_SHOT);
+  expect_reg(EQR_NEXT_SHOT, BUSY_SHOT, 0xFFFFFFFFu);
+  single_shot(tones);
+  run_to_halt(2000, EQR_STATE_HALTED);
+  drain(10000);
+  expect_reg(EQR_NEXT_SHOT, BUSY_SHOT + 1, 0xFFFFFFFFu);
+  scenario_tones = tones;
+  expected_records = 2 * tones;
+}
+
+static void finish_next_shot_busy(void) {
+  const struct seen_record *list[EQR_STIM_TONES];
+  checkf(records_of_shot(0, list, EQR_STIM_TONES) == scenario_tones, "shot 0 keeps its id");
+  checkf(records_of_shot(1, list, EQR_STIM_TONES) == 0, "no shot 1 after the preset");
+  checkf(records_of_shot(BUSY_SHOT, list, EQR_STIM_TONES) == scenario_tones, "second shot takes id 0x%04x",
+         BUSY_SHOT);
+}
+
+#if EQR_NUM_TONES >= 2
+/* WAIT on a tone its shot did not measure */
+#define REUSED_SHOT 0x0105u
+#define UNMEASURED_TONE 1
+#define LOST_SETREF 40
+#define LOST_OFFSET 10
+#define MARK_STATE_0 0xB0
+#define MARK_STATE_1 0xB1
+#define MARK_FLAGGED 0xF1
+#define MARK_TIMEOUT 0x7E
+
+static void build_unmeasured_tone(void) {
+  int tones = EQR_NUM_TONES;
+  int mask = all_tones(tones);
+  struct profile shape = {tones, SHORT_LENGTH, 0, 0, 1, 0};
+  default_stim(tones, shape.length);
+  stim.p_decay = 0.0;
+  stim.p_leak = 0.0;
+  load_short(&shape);
+  for (int tone = 0; tone < tones; tone++) {
+    write_reg(EQR_GUARD(tone), 0);
+    write_reg(EQR_RADIUS2_LO(tone), 0xFFFFFFFFu);
+    write_reg(EQR_RADIUS2_HI(tone), 0xFFu);
+  }
+  swap_in();
+
+  note("shot 0x0105 measures every tone");
+  write_reg(EQR_NEXT_SHOT, REUSED_SHOT);
+  uint64_t first[] = {
+      ins_setref(BASE_NOW, LOST_SETREF),
+      ins_measure(BASE_TREF, 0, 0, 0, mask, SHORT_LENGTH),
+      ins_wait(0, mask, LONG_TIMEOUT, 4),
+      ins_halt(),
+      ins_irq(MARK_TIMEOUT),
+      ins_halt(),
+  };
+  load_program(first, (int)(sizeof first / sizeof first[0]));
+  write_reg(EQR_START_PC, 0);
+  run_to_halt(5000, EQR_STATE_HALTED);
+  drain(10000);
+  expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
+
+  note("shot 0x0105 again, tone 0 only, WAIT on tone 1");
+  write_reg(EQR_NEXT_SHOT, REUSED_SHOT);
+  uint64_t again[] = {
+      ins_setref(BASE_NOW, LOST_SETREF),
+      ins_measure(BASE_TREF, 0, 0, 0, 1, SHORT_LENGTH),
+      ins_wait(0, 1 << UNMEASURED_TONE, LONG_TIMEOUT, 11),
+      ins_branch(0, 1 << UNMEASURED_TONE, 0, EQR_POLICY_DEFAULT, 8, 6),
+      ins_trig(BASE_RTIME, LOST_OFFSET, MARKER_CHANNEL, MARK_STATE_1, 0),
+      ins_halt(),
+      ins_trig(BASE_RTIME, LOST_OFFSET, MARKER_CHANNEL, MARK_STATE_0, 0),
+      ins_halt(),
+      ins_trig(BASE_RTIME, LOST_OFFSET, MARKER_CHANNEL, MARK_FLAGGED, 0),
+      EQR_F_OP(EQR_OP_SEND) | EQR_F_SEND_TONE(UNMEASURED_TONE),
+      ins_halt(),
+      ins_irq(MARK_TIMEOUT),
+      ins_halt(),
+  };
+  load_program(again, (int)(sizeof again / sizeof again[0]));
+  run_to_halt(5000, EQR_STATE_HALTED);
+  drain(10000);
+  expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
+  scenario_tones = tones;
+  expected_records = tones + 1;
+}
+
+static void finish_unmeasured_tone(void) {
+  const struct seen_record *list[EQR_STIM_TONES + 1];
+  int count = records_of_shot(REUSED_SHOT, list, EQR_STIM_TONES + 1);
+  checkf(count == scenario_tones + 1, "shot 0x%04x has %d records, expected %d", REUSED_SHOT, count,
+         scenario_tones + 1);
+  for (int index = 0; index < count && index < scenario_tones; index++) {
+    uint64_t beat0 = list[index]->beat0;
+    if (REC_TONE(beat0) == UNMEASURED_TONE)
+      checkf(!(REC_FLAGS(beat0) & EQR_FLAG_ERRORS) && REC_STATE(beat0) != STATE_NONE,
+             "first use of the id leaves a clean tone %d result (flags 0x%03x)", UNMEASURED_TONE, REC_FLAGS(beat0));
+  }
+  if (count == scenario_tones + 1)
+    checkf(REC_TONE(list[scenario_tones]->beat0) == 0, "second use records tone 0 only");
+
+  int64_t flagged = -1;
+  checkf(seen_triggers_on(MARKER_CHANNEL, MARK_FLAGGED, &flagged) == 1, "WAIT on tone %d takes the flagged path",
+         UNMEASURED_TONE);
+  checkf(seen_triggers_on(MARKER_CHANNEL, MARK_STATE_0, 0) + seen_triggers_on(MARKER_CHANNEL, MARK_STATE_1, 0) == 0,
+         "the earlier result of the same id is never used");
+  int64_t readout = -1;
+  int readouts = 0;
+  for (int index = 0; index < seen_trigger_count(); index++) {
+    const struct eqr_stim_trigger_seen *entry = seen_trigger_at(index);
+    if (entry->channel == READOUT_CHANNEL && readouts++ == 1) readout = entry->ts;
+  }
+
+  /* SETREF runs in cycle e, so the readout leaves at e + 40 and the WAIT completes at once in e + 2 */
+  int64_t due = readout - LOST_SETREF + 2 + LOST_OFFSET;
+  checkf(readout >= 0 && flagged == due, "flagged path trigger at %lld, expected %lld (WAIT done at once)",
+         (long long)flagged, (long long)due);
+}
+#endif
+
+const struct scenario eqr_check_scenarios[] = {
+    {"iq_matrix", build_iq_matrix, finish_iq_matrix},
+    {"disc_saturation", build_disc_saturation, finish_disc_saturation},
+    {"capture_release", build_capture_release, finish_capture_release},
+    {"next_shot_busy", build_next_shot_busy, finish_next_shot_busy},
+#if EQR_NUM_TONES >= 2
+    {"unmeasured_tone", build_unmeasured_tone, finish_unmeasured_tone},
+#endif
+};
+
+const int eqr_check_scenario_count = (int)(sizeof eqr_check_scenarios / sizeof eqr_check_scenarios[0]);
