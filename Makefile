@@ -14,7 +14,7 @@ BUILDS := 8_256_7 1_256_7 8_64_7 8_512_7 8_256_0
 # Build name to defines, for example 8_256_7
 defines = $$(echo $$b | awk -F_ '{printf "$(1)EQR_NUM_TONES=%s $(1)EQR_MAX_WINDOW=%s $(1)EQR_NUM_PEERS=%s", $$1, $$2, $$3}')
 
-.PHONY: all lint lint-verilator lint-slang test elab synth pnr clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants clean
 
 all: lint test elab
 
@@ -50,9 +50,19 @@ elab:
 
 include dv/model/model.mk
 include dv/unit/nco/nco.mk
+include dv/unit/seq/seq.mk
+include dv/unit/integ/integ.mk
 include dv/tb.mk
+include formal/formal.mk
+include syn/synth.mk
 
-test: model-test nco-test tb-test
+test: model-test nco-test integ-test seq-test tb-test tb-test-ends
+
+# Mutants of the units whose tests run in CI
+mutants:
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+
+MUTANT_JOBS ?= 4
 
 clean:
 	rm -rf $(BUILD)

@@ -5,8 +5,7 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and who read only the requirements and the plan. A second review of the
 plan followed later, also by reading alone, with nothing run. Every finding
 below that held is fixed in the specification and the design, and names the
-test or run that covers it. Where that test is not written yet, the table says
-so.
+test or run that covers it.
 
 Tests named ``tb:<name>`` are scenarios of the top-level testbench, run by
 ``make tb-test``. ``integ-test``, ``nco-test`` and ``model-test`` are the unit
@@ -31,7 +30,7 @@ First review
      - high
      - Each tone's table keeps a written-since-swap bit, and a swap flips only
        written tables.
-     - ``integ-test`` (partial swap); top-level test not written yet
+     - ``tb:stale_tables``
    * - R2
      - A tone is idle for 65,535 shots and a MEASURE reuses shot id 0. A WAIT
        matches the old tag at once and branches on a very old state.
@@ -39,7 +38,7 @@ First review
      - Four result slots per tone, indexed by the low shot id bits. MEASURE
        writes the id and clears valid, and a WAIT matches only a valid slot of
        its own id.
-     - ``model-test``; top-level shot-id wrap test not written yet
+     - ``tb:shot_wrap``
    * - R3
      - A readout trigger is discarded by an abort or a host stop, but its
        window still opens on an undriven feedline and yields noise records
@@ -47,14 +46,15 @@ First review
      - high
      - MEASURE checks time and order before it arms. Windows whose trigger is
        discarded become ABORTED null windows.
-     - ``tb:feedback`` (late abort); stop case not written yet
+     - ``tb:abort_discard`` (abort and host stop), ``tb:feedback`` (late
+       abort)
    * - R4
      - A conditional trigger after an early decision is earlier than a trigger
        queued before it, so a strictly ordered queue aborts ordinary programs.
      - high
      - A 16-entry trigger queue sorted by time, rejecting only past times and
        times already taken.
-     - Not written yet
+     - ``tb:conditional_ahead``
    * - R5
      - WAIT, BRANCH and TRIG at one instruction per cycle with the program SRAM
        access on a taken branch put the trigger at cycle 16 to 17, and a parity
@@ -62,7 +62,7 @@ First review
      - high
      - WAIT takes a tone mask. The BRANCH after a WAIT and its successors are
        prefetched, so the trigger leaves 15 cycles after the last sample.
-     - ``tb:feedback``
+     - ``tb:feedback``, ``tb:feedback_latency``
    * - R6
      - The table peak rounds to 32768 and the corrected cosine near zero phase
        wraps to -32768, so a band-edge tone demodulates as DC.
@@ -76,35 +76,35 @@ First review
      - medium
      - The minimum window is 32 cycles, so records take at most half of the
        stream.
-     - ``tb:backpressure``; minimum-window share test not written yet
+     - ``tb:stream_share``
    * - R8
      - The capture buffer is one row short for an unaligned window of full
        length.
      - medium
      - The capture tap realigns samples to window cycles, so MAX_WINDOW rows
        suffice.
-     - Not built yet (capture)
+     - ``tb:capture_unaligned``
    * - R9
      - A reset leaves the expected peer sequence behind for ever, and one
        result register per peer loses back-to-back frames.
      - high
      - An 8-deep receive queue per peer with arrival times. The first frame
        after reset or enable sets the base.
-     - ``model-test`` (peer marks); top-level link test not written yet
+     - ``tb:link_reset``
    * - R10
      - A backward timebase jump strands queued windows, which block new
        MEASUREs and later open undriven.
      - high
      - A jump retires every queued window as a TIMEBASE null window, discards
        queued triggers and aborts with cause TIMEBASE.
-     - Not written yet
+     - ``tb:timebase_jump``
    * - R11
      - The flag accumulator is never cleared and a repeat counter that reached
        its limit is never reset, so repeats cannot re-arm.
      - high
      - BRANCH clears the result bits and the accumulator, and a clean branch
        or the DEFAULT or ABORT exit resets the counter.
-     - Not written yet
+     - ``tb:repeat_policies``
 
 Second review
 -------------
@@ -125,7 +125,7 @@ Second review
      - high
      - A result carries its full shot id and is written only when it equals
        the id in its slot.
-     - Not written yet
+     - ``tb:reassigned_slot``
    * - S2
      - A peer's late frame from shot 7 arrives after shot 8's earliest time,
        with a good CRC and a consecutive sequence number, and is consumed as
@@ -133,7 +133,7 @@ Second review
      - high
      - A peer WAIT names the expected sequence number. Older frames are
        dropped, a newer one completes the WAIT flagged LOST.
-     - ``model-test``; top-level test not written yet
+     - ``tb:link_exchange``
    * - S3
      - With identity correction, a constant input and phase 45 degrees, the
        16-bit NCO and the rounded correction put the integrated IQ hundreds of
@@ -144,7 +144,8 @@ Second review
        reports the deviation. The design keeps the specified arithmetic, so
        the 2 LSB target against the ideal result is missed and listed as a
        known issue with its measured figure.
-     - ``tb:eight_tones`` (bit-true within 2 LSB, ideal deviation reported)
+     - ``tb:eight_tones`` and ``tb:accuracy_*`` (bit-true within 2 LSB, ideal
+       deviation reported)
    * - S4
      - An early decision's partial sum is tested against boundaries calibrated
        for the full window, so GUARD is set and every early decision takes the
@@ -153,7 +154,7 @@ Second review
      - An early result takes its state from the threshold compare, skips the
        boundary, guard and radius tests, has confidence 3 and carries sample
        flags only up to its decision cycle.
-     - ``integ-test``; top-level test not written yet
+     - ``tb:early_first_cycle``, ``tb:result_flags``
    * - S5
      - After a backward timebase jump an old peer frame passes as new, and a
        new window is judged to collide with the window that ended before the
@@ -161,4 +162,4 @@ Second review
      - high
      - A jump empties every peer receive queue and forgets the previous
        window's end.
-     - Not written yet
+     - ``tb:link_jump``, ``tb:timebase_jump``

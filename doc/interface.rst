@@ -328,7 +328,9 @@ over MAX_WINDOW cycles. The integrated IQ of a result is
 
    IQ = rnd(S, ACC_W - 32)
 
-per component. It always fits 32 bits.
+per component. Because the corrected samples are at most 8192 in magnitude
+and the NCO is limited to 32767, every component of ``D_k`` is at most
+2,147,418,112 in magnitude, and the integrated IQ always fits 32 bits.
 
 Early decision
 ^^^^^^^^^^^^^^
@@ -758,7 +760,9 @@ credit returns two cycles after the sink accepts the last beat of its record,
 and can be used by a MEASURE in that cycle.
 
 The minimum offset of a TRIG from RTIME that can be met right after a WAIT and
-BRANCH is 3 cycles.
+BRANCH is 3 cycles, when the WAIT has waited at least 4 cycles. A WAIT that
+completes sooner is followed no earlier than 5 cycles after it started (see
+`Execution timing`_), which a program must allow for.
 
 Execution timing
 ^^^^^^^^^^^^^^^^
@@ -786,8 +790,10 @@ Result slots and WAIT on tones
 
 Each tone keeps its results in four slots indexed by the low two bits of the
 shot id. Each slot holds a 16-bit shot id, a valid bit, the state and the
-flags. MEASURE writes its shot id into the slot of every enabled tone and
-clears its valid bit. A result (real or null) is written, and sets valid, only
+flags. MEASURE writes its shot id into its slot of every tone. For an enabled
+tone it clears the valid bit. A tone that the shot does not measure is settled
+at once with state NONE and flagged LOST, so that a WAIT naming it can never
+match a result left from a shot 65,536 ids earlier. A result (real or null) is written, and sets valid, only
 when its full shot id equals the id held in its slot; otherwise the slot is
 left unchanged, and the record is still sent.
 
@@ -926,8 +932,8 @@ A frame is taken only when its port is enabled both in the cycle it is on the
 port and in the next one. Frames on a disabled port are ignored, and disabling
 a port empties its queue one cycle later. A timebase jump empties the queues in
 the second cycle after the jump, together with the discard of the triggers.
-Frames on the ports up to that cycle are discarded, and the first frame after
-it sets a new base.
+Frames on the ports up to and including that cycle are discarded, and the
+first frame after it sets a new base.
 
 Stream
 ------
@@ -1024,11 +1030,14 @@ MAX_WINDOW rows. A capture packet is one header beat and up to 32 data beats
      - second sample: I, Q, overrange, missing
 
 Data beat 2r holds samples 0 and 1 of row r, beat 2r + 1 samples 2 and 3.
-Unused bits are zero, and a missing sample has zero I and Q.
+Unused bits are zero.
 
 Records have priority over capture at packet boundaries. If the buffer still
 holds an earlier capture when a window with capture opens, the new window's
-capture is dropped whole and counted. Capture never delays a record beyond
+capture is dropped whole and counted. The buffer is free for a window whose
+first sample is on the ADC port in cycle c when the last beat of the previous
+capture was accepted in cycle c + 4 or earlier. A missing sample is captured
+with zero I, Q and overrange and its missing bit set. Capture never delays a record beyond
 the packet in flight.
 
 Registers
@@ -1269,7 +1278,8 @@ when:
   table entry at or above MAX_WINDOW;
 * it writes a read-only register, or ``pstrb`` is not 0xF;
 * it accesses the program while the sequencer is running;
-* it writes NEXT_SHOT while the sequencer is running;
+* it writes NEXT_SHOT while the sequencer is running or the datapath is busy
+  (STATUS.busy), because shots still in flight would share ids with new ones;
 * it writes a shadow register or table while a swap is pending.
 
 Shadow banks and swap

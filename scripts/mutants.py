@@ -213,17 +213,20 @@ def draw(args):
     return 0
 
 
+def snapshot(jobs_root):
+    # Take the committed tree, so that edits in progress never reach a mutant
+    base = os.path.join(jobs_root, "base")
+    shutil.rmtree(base, ignore_errors=True)
+    os.makedirs(base)
+    archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD"], capture_output=True, check=True)
+    subprocess.run(["tar", "-x", "-C", base], input=archive.stdout, check=True)
+    return base
+
+
 def run_one(row, jobs_root):
     work = os.path.join(jobs_root, row["id"])
     shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    for item in ("rtl", "dv", "sw", "scripts", "syn", "Makefile"):
-        source = os.path.join(ROOT, item)
-        target = os.path.join(work, item)
-        if os.path.isdir(source):
-            shutil.copytree(source, target)
-        else:
-            shutil.copy(source, target)
+    shutil.copytree(os.path.join(jobs_root, "base"), work)
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -262,6 +265,7 @@ def run(args):
     if args.ids:
         selected = [row for row in rows if row["id"] in args.ids.split(",")]
     jobs_root = os.path.join(ROOT, "build", "mutants", "jobs")
+    snapshot(jobs_root)
     print(f"mutants: running {len(selected)} mutants, {args.jobs} at a time")
     failures = 0
     passed = 0
