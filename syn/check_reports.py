@@ -1,0 +1,157 @@
+#!/usr/bin/env python3
+"""Synthesis report check"""
+
+import re
+import sys
+from pathlib import Path
+
+SHOWN_PATHS = 10
+STAGE = re.compile(r"_s(\d+)(?![0-9A-Za-z])")
+BIT = re.compile(r"\[\d+\]")
+
+
+def fail(message):
+    print(f"check_reports: FAIL {message}")
+    sys.exit(1)
+
+
+def read_sections(path):
+    if not path.is_file():
+        fail(f"{path} is missing")
+    sections = {}
+    name = None
+    for line in path.read_text().splitlines():
+        if line.startswith("== "):
+            name = line[3:].strip()
+            sections[name] = []
+        elif name is not None and line.strip():
+            sections[name].append(line.split())
+    return sections
+
+
+def section(sections, name):
+    if name not in sections:
+        fail(f"section '{name}' is missing")
+    return sections[name]
+
+
+def number(text, what):
+    try:
+        return float(text)
+    except ValueError:
+        fail(f"cannot parse {what} from '{text}'")
+
+
+def unit_of(pin):
+    parts = re.split(r"[/.]", pin)
+    return parts[0] if len(parts) > 1 else "top"
+
+
+def stage_of(pin):
+    found = STAGE.findall(pin)
+    return f"s{found[-1]}" if found else "-"
+
+
+def main():
+    arguments = sys.argv[1:]
+    signoff = "--signoff" in arguments
+    if signoff:
+        arguments.remove("--signoff")
+    if len(arguments) != 1:
+        fail("usage: check_reports.py [--signoff] REPORTS_DIR")
+    reports = Path(arguments[0])
+    print(f"check_reports: reading {reports}")
+
+    # Yosys area
+    stat = reports / "synth_stat.txt"
+    if not stat.is_file():
+        fail(f"{stat} is missing")
+    areas = re.findall(r"Chip area for top module '\\?([^']+)':\s*(\S+)", stat.read_text())
+    if not areas:
+        fail("no top module area in synth_stat.txt")
+    design, chip_area = areas[-1][0], number(areas[-1][1], "chip area")
+
+    sections = read_sections(reports / "eqr_sta.rpt")
+
+    # Cells per unit
+    print("\nCells per unit")
+    print(f"  {'unit':<20} {'cells':>9} {'area um2':>12}")
+    total_cells = 0
+    for fields in section(sections, "units"):
+        if len(fields) != 3:
+            fail(f"bad unit line {' '.join(fields)}")
+        cells = int(number(fields[1], "cell count"))
+        area = number(fields[2], "unit area")
+        total_cells += cells
+        print(f"  {fields[0]:<20} {cells:>9} {area:>12.0f}")
+    if total_cells == 0:
+        fail("no standard cells counted")
+    print(f"  {'total':<20} {total_cells:>9}")
+
+    # Macros
+    macros = section(sections, "macros")
+    macro_area = 0.0
+    masters = {}
+    for fields in macros:
+        if len(fields) != 3:
+            fail(f"bad macro line {' '.join(fields)}")
+        macro_area += number(fields[2], "macro area")
+        masters[fields[1]] = masters.get(fields[1], 0) + 1
+    print(f"\nMacros: {len(macros)}, area {macro_area:.0f} um2")
+    for master, count in sorted(masters.items()):
+        print(f"  {count:>3} x {master}")
+    print(f"Synthesized area of {design} including macros: {chip_area:.0f} um2")
+
+    # Worst paths per corner
+    negative = []
+    for corner in ("slow", "fast"):
+        for check in ("setup", "hold"):
+            paths = section(sections, f"{check} {corner}")
+            if not paths:
+                fail(f"no {check} paths at the {corner} corner")
+            counts = [fields for fields in section(sections, "failing")
+                      if fields[:2] == [check, corner] and len(fields) == 3]
+            if not counts:
+                fail(f"no failing endpoint count for {check} at the {corner} corner")
+            failing = int(number(counts[0][2], "failing endpoint count"))
+            worst = number(paths[0][0], "slack")
+            if worst < 0:
+                negative.append(f"{check} at the {corner} corner")
+            print(f"\nWorst {check} slack at the {corner} corner: {worst:.3f} ns, "
+                  f"{failing} failing endpoints")
+            if check == "hold":
+                continue
+            # Show the worst path of each register pair, bit indices dropped
+            print(f"  {'slack':>8} {'unit':<16} {'stage':<6} start -> end")
+            shown = set()
+            for fields in paths:
+                if len(fields) != 3:
+                    fail(f"bad path line {' '.join(fields)}")
+                slack = number(fields[0], "slack")
+                start, end = fields[1], fields[2]
+                pair = (BIT.sub("", start), BIT.sub("", end))
+                if pair in shown:
+                    continue
+                shown.add(pair)
+                print(f"  {slack:>8.3f} {unit_of(end):<16} {stage_of(end):<6} {start} -> {end}")
+                if len(shown) == SHOWN_PATHS:
+                    break
+
+    print("\ncheck_reports: all sections present and parsed")
+
+    # Routed design must be clean
+    if signoff:
+        drc = reports / "5_route_drc.rpt"
+        if not drc.is_file():
+            fail(f"{drc} is missing")
+        violations = drc.read_text().count("violation type")
+        print(f"check_reports: {violations} router DRC violations")
+        if violations:
+            fail("router DRC violations remain")
+        if negative:
+            fail("negative slack: " + ", ".join(negative))
+        print("check_reports: routed design has no negative slack and no router DRC violation")
+
+
+if __name__ == "__main__":
+    main()

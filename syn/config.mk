@@ -1,0 +1,62 @@
+# Eder-QRS flow configuration
+
+EQR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME = eqr_top
+export DESIGN_NICKNAME = eqr
+export PLATFORM = ihp-sg13g2
+
+# Build size, full default unless the caller overrides
+EQR_NUM_TONES ?= 8
+EQR_MAX_WINDOW ?= 256
+EQR_NUM_PEERS ?= 7
+
+# Sources in file list order
+export VERILOG_FILES = $(addprefix $(EQR_ROOT)/,$(shell grep -v '^\s*$$' $(EQR_ROOT)/rtl/eqr.f))
+export VERILOG_DEFINES = -DEQR_SRAM_MACROS \
+                         -DEQR_NUM_TONES=$(EQR_NUM_TONES) \
+                         -DEQR_MAX_WINDOW=$(EQR_MAX_WINDOW) \
+                         -DEQR_NUM_PEERS=$(EQR_NUM_PEERS)
+export SDC_FILE = $(EQR_ROOT)/syn/constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export TMPDIR = /tmp
+
+# Corners
+export CORNERS = slow fast
+
+# SRAM macros that the RAM wrappers can pick
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = RM_IHPSG13_1P_64x64_c2_bm_bist \
+              RM_IHPSG13_1P_256x64_c2_bm_bist \
+              RM_IHPSG13_1P_512x64_c2_bm_bist \
+              RM_IHPSG13_1P_1024x64_c2_bm_bist \
+              RM_IHPSG13_1P_2048x64_c2_bm_bist \
+              RM_IHPSG13_2P_64x32_c2 \
+              RM_IHPSG13_2P_256x32_c2_bm_bist \
+              RM_IHPSG13_2P_512x32_c2_bm_bist \
+              RM_IHPSG13_2P_1024x32_c2_bm_bist
+
+export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+
+# Listing the macros here makes the slang frontend treat them as black boxes
+export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 20 20
+
+# The macros need their own grid, which the platform grid lacks
+export PDN_TCL = $(EQR_ROOT)/syn/pdn.tcl
+
+# Timing repair
+export HOLD_SLACK_MARGIN = 0.2
+export TNS_END_PERCENT = 100

@@ -1,0 +1,34 @@
+# Eder-QRS timing constraints
+
+current_design eqr_top
+
+set clk_period 12.5
+
+# Clock, 80 MHz
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Neighbouring blocks on the die launch and capture every port on clk. Each side
+# gets 40% of the period for its own clock-to-output, logic and wiring.
+set io_max [expr {0.4 * $clk_period}]
+
+# The fastest neighbouring flop changes an input 0.5 ns after the edge at the
+# fast corner, and a receiving flop needs its input held 0.2 ns after the edge.
+set input_min 0.5
+set output_min -0.2
+
+# Drive and load of a typical neighbouring block pin
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs -no_clocks]
+set_load 0.01 [all_outputs]
+
+# Inputs
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+
+# Outputs, every one driven from a register
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+# The reset input is asynchronous and reaches only the clear pins of the reset
+# synchronizer, whose two flops retime its release, so it has no timed path.
+set_false_path -from [get_ports rst_n]

@@ -1,0 +1,99 @@
+# Timing and cell counts
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+# Load the synthesized netlist, or the routed design with its parasitics
+set signoff [expr {[info exists ::env(EQR_SIGNOFF)] && $::env(EQR_SIGNOFF)}]
+if {$signoff} {
+  puts "sta: loading the routed design"
+  load_design 6_final.odb 6_final.sdc
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set_propagated_clock [all_clocks]
+} else {
+  puts "sta: loading the synthesized netlist"
+  load_design 1_2_yosys.v 1_2_yosys.sdc
+
+  # The reset net is one unbuffered net until placement, so time data pins only and
+  # leave recovery and removal to the routed design.
+  set sta_recovery_removal_checks_enabled 0
+}
+
+set report_file $::env(REPORTS_DIR)/eqr_sta.rpt
+set path_count 500
+set report [open $report_file w]
+
+# Count cells and area per unit
+puts "sta: counting cells per unit"
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+array set unit_cells {}
+array set unit_area {}
+set macro_lines {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_WELLTAP CORE_ANTENNACELL}} {
+    continue
+  }
+  set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  set name [$inst getName]
+  if {[$master isBlock]} {
+    lappend macro_lines [format "%s %s %.1f" $name [$master getName] $area]
+    continue
+  }
+  set unit [lindex [split $name "/."] 0]
+  if {$unit eq $name} {
+    set unit top
+  }
+  if {![info exists unit_cells($unit)]} {
+    set unit_cells($unit) 0
+    set unit_area($unit) 0.0
+  }
+  incr unit_cells($unit)
+  set unit_area($unit) [expr {$unit_area($unit) + $area}]
+}
+
+puts $report "== units"
+foreach unit [lsort [array names unit_cells]] {
+  puts $report [format "%s %d %.1f" $unit $unit_cells($unit) $unit_area($unit)]
+}
+puts $report "== macros"
+foreach line $macro_lines {
+  puts $report $line
+}
+
+# List worst paths per corner
+foreach corner {slow fast} {
+  foreach {check delay} {setup max hold min} {
+    puts "sta: $check paths at the $corner corner"
+    puts $report "== $check $corner"
+    set paths [find_timing_paths -path_delay $delay -scenes $corner \
+      -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
+    foreach path $paths {
+      set start [get_full_name [get_property $path startpoint]]
+      set end [get_full_name [get_property $path endpoint]]
+      set slack [get_property $path slack]
+      puts $report [format "%.3f %s %s" $slack $start $end]
+    }
+  }
+}
+
+# Count failing endpoints per corner
+puts $report "== failing"
+foreach corner {slow fast} {
+  foreach {check delay} {setup max hold min} {
+    set failing [find_timing_paths -path_delay $delay -scenes $corner \
+      -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
+    puts $report "$check $corner [llength $failing]"
+  }
+}
+close $report
+
+# Write the worst setup path in full at each corner
+foreach corner {slow fast} {
+  set detail $::env(REPORTS_DIR)/eqr_sta_setup_$corner.rpt
+  puts "sta: writing $detail"
+  report_checks -path_delay max -scenes $corner -group_path_count 5 \
+    -fields {slew capacitance fanout} -format full > $detail
+}
+
+puts "sta: wrote $report_file"
