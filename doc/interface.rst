@@ -1045,7 +1045,7 @@ Registers
 
 Registers are 32 bits at byte addresses. Every access completes with
 ``pready`` high in its access phase, except reads of the program and table
-RAMs, which insert one wait state. Writes must have ``pstrb`` equal to 0xF.
+RAMs, which insert two wait states. Writes must have ``pstrb`` equal to 0xF.
 
 Global registers
 ^^^^^^^^^^^^^^^^

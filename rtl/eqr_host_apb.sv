@@ -62,10 +62,11 @@ module eqr_host_apb
     REGION_TABLE
   } region_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     APB_IDLE,
     APB_RESPOND,
     APB_RAM_WAIT,
+    APB_RAM_LOAD,
     APB_RAM_RESPOND
   } apb_state_e;
 
@@ -165,7 +166,8 @@ module eqr_host_apb
           apb_state_d = (access_ok && ram_region && !pwrite) ? APB_RAM_WAIT : APB_RESPOND;
         end
       end
-      APB_RAM_WAIT: apb_state_d = APB_RAM_RESPOND;
+      APB_RAM_WAIT: apb_state_d = APB_RAM_LOAD;
+      APB_RAM_LOAD: apb_state_d = APB_RAM_RESPOND;
       APB_RESPOND, APB_RAM_RESPOND: apb_state_d = APB_IDLE;
     endcase
   end
@@ -188,6 +190,9 @@ module eqr_host_apb
       prdata_q <= '0;
     end else if (launch) begin
       prdata_q <= (access_ok && !pwrite) ? register_rdata : '0;
+    end else if (apb_state_q == APB_RAM_LOAD) begin
+      // Register the RAM word, so that the SRAM access never reaches the port in the same cycle
+      prdata_q <= ram_half_q ? ram_word[63:32] : ram_word[31:0];
     end
   end
 
@@ -277,8 +282,7 @@ module eqr_host_apb
   // Drive outputs
   assign pready = pready_q;
   assign pslverr = pslverr_q;
-  assign prdata = (apb_state_q == APB_RAM_RESPOND) ?
-      (ram_half_q ? ram_word[63:32] : ram_word[31:0]) : prdata_q;
+  assign prdata = prdata_q;
 
   assign apb_host_write_valid_o = host_write_q;
   assign apb_bank_write_valid_o = bank_write_q;

@@ -109,8 +109,7 @@ module eqr_host_sva
   assert property (@(posedge clk) disable iff (!checks_on_q) pslverr |-> pready);
 
   a_wait_bound :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
-    access && !pready ##1 access && !pready |=> pready);
+  assert property (@(posedge clk) disable iff (!checks_on_q) access && !pready [* 2] |=> pready);
 
   // RAM access
   a_prog_read_first_access :
@@ -119,7 +118,7 @@ module eqr_host_sva
 
   a_prog_read_ready :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-    host_seq_prog_o.valid && !host_seq_prog_o.write |=> pready && !pslverr);
+    host_seq_prog_o.valid && !host_seq_prog_o.write |=> !pready ##1 pready && !pslverr);
 
   a_table_read_first_access :
   assert property (@(posedge clk) disable iff (!checks_on_q)
@@ -127,7 +126,7 @@ module eqr_host_sva
 
   a_table_read_ready :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-    host_integ_table_o.valid && !host_integ_table_o.write |=> pready && !pslverr);
+    host_integ_table_o.valid && !host_integ_table_o.write |=> !pready ##1 pready && !pslverr);
 
   a_prog_write_completes :
   assert property (@(posedge clk) disable iff (!checks_on_q)
