@@ -72,13 +72,16 @@ module eqr_integ_lane
     logic [SHIFT_W-1:0] limited;
     logic signed [WIDE_W-1:0] wide;
     logic [WIDE_W-THRX_W:0] upper;
+    logic signed [THRX_W-1:0] result;
     limited = (shift > SHIFT_LIMIT) ? SHIFT_LIMIT : shift;
     wide = WIDE_W'(value) <<< limited;
     upper = wide[WIDE_W-1:THRX_W-1];
     if ((&upper) || !(|upper)) begin
-      return $signed(wide[THRX_W-1:0]);
+      result = $signed(wide[THRX_W-1:0]);
+    end else begin
+      result = value[THR_W-1] ? THRX_MIN : THRX_MAX;
     end
-    return value[THR_W-1] ? THRX_MIN : THRX_MAX;
+    return result;
   endfunction
 
   assign kernel_s6 = integ_lane_weight_s6_i;

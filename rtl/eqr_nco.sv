@@ -49,13 +49,15 @@ module eqr_nco
 
   // Limit to +-32767
   function automatic nco_t limit(input logic signed [SUM_W-1:0] value);
+    nco_t result;
     if (value > PEAK) begin
-      return PEAK[NCO_W-1:0];
+      result = PEAK[NCO_W-1:0];
     end else if (value < NEG_PEAK) begin
-      return NEG_PEAK[NCO_W-1:0];
+      result = NEG_PEAK[NCO_W-1:0];
     end else begin
-      return value[NCO_W-1:0];
+      result = value[NCO_W-1:0];
     end
+    return result;
   endfunction
 
   // Multiply F by T mod 2^30
