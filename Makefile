@@ -53,6 +53,7 @@ include dv/unit/nco/nco.mk
 include dv/unit/seq/seq.mk
 include dv/unit/integ/integ.mk
 include dv/tb.mk
+include dv/coverage/coverage.mk
 include formal/formal.mk
 include syn/synth.mk
 
