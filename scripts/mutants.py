@@ -13,7 +13,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "ci"]
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "occurrence", "new", "test", "ci"]
 
 # Files that hold no unit logic
 EXCLUDED = {
@@ -189,6 +189,9 @@ def draw(args):
             text = handle.read().splitlines()[int(number) - 1]
         operator, pattern, replacement = candidate(text)
         new = mutate(text, pattern, replacement)
+        with open(os.path.join(ROOT, "rtl", name)) as handle:
+            before = handle.read().splitlines()[: int(number)]
+        occurrence = sum(1 for earlier in before if earlier.strip() == text.strip())
         rows.append(
             {
                 "id": f"M{next_id:02d}",
@@ -198,6 +201,7 @@ def draw(args):
                 "class": kind,
                 "operator": operator,
                 "old": text.strip(),
+                "occurrence": str(occurrence),
                 "new": new.strip(),
                 "test": UNIT_TESTS[unit],
                 "ci": "no",
@@ -230,11 +234,12 @@ def run_one(row, jobs_root):
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    # Find the drawn line by its text, nearest to its recorded number
+    # Find the drawn line by its text and its occurrence among identical lines
     matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
+    occurrence = int(row["occurrence"])
+    if len(matches) < occurrence:
         return "gone"
-    index = min(matches, key=lambda candidate_index: abs(candidate_index + 1 - int(row["line"])))
+    index = matches[occurrence - 1]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
