@@ -211,10 +211,10 @@ module eqr_acq_front
       live_s3 <= 1'b1;
       ctrl_s3 <= ctrl_s2;
       for (int lane = 0; lane < LANES; lane++) begin
-        corr_ii_s3[lane] <= PROD_W'(cfg_front_i.m00) * PROD_W'(corr_xi_s2[lane]);
-        corr_iq_s3[lane] <= PROD_W'(cfg_front_i.m01) * PROD_W'(corr_xq_s2[lane]);
-        corr_qi_s3[lane] <= PROD_W'(cfg_front_i.m10) * PROD_W'(corr_xi_s2[lane]);
-        corr_qq_s3[lane] <= PROD_W'(cfg_front_i.m11) * PROD_W'(corr_xq_s2[lane]);
+        corr_ii_s3[lane] <= cfg_front_i.m00 * corr_xi_s2[lane];
+        corr_iq_s3[lane] <= cfg_front_i.m01 * corr_xq_s2[lane];
+        corr_qi_s3[lane] <= cfg_front_i.m10 * corr_xi_s2[lane];
+        corr_qq_s3[lane] <= cfg_front_i.m11 * corr_xq_s2[lane];
       end
     end
   end

@@ -23,20 +23,29 @@ module eqr_demod
     output logic                    demod_busy_o
 );
 
-  localparam int MIX_W = CS_W + NCO_W + 1;
+  localparam int PROD_W = CS_W + NCO_W;
 
-  typedef logic signed [MIX_W-1:0] mix_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [D_W-1:0] sum_t;
 
   localparam sum_t SUM_ZERO = '0;
 
-  // Multiply sample by NCO value
-  function automatic mix_t product(input logic [CS_W-1:0] sample, input logic [NCO_W-1:0] nco);
-    mix_t sample_wide;
-    mix_t nco_wide;
-    sample_wide = MIX_W'($signed(sample));
-    nco_wide = MIX_W'($signed(nco));
-    return sample_wide * nco_wide;
+  // Lane products of one tone
+  typedef struct packed {
+    prod_t i_cos;
+    prod_t q_sin;
+    prod_t q_cos;
+    prod_t i_sin;
+  } lane_prod_t;
+
+  // Multiply sample by NCO value at operand width
+  function automatic prod_t product(input logic [CS_W-1:0] sample, input logic [NCO_W-1:0] nco);
+    return $signed(sample) * $signed(nco);
+  endfunction
+
+  // Pass a product to the sum tree when its lane belongs to the group
+  function automatic sum_t masked(input logic select, input prod_t value);
+    return select ? D_W'(value) : SUM_ZERO;
   endfunction
 
   // Register stage 5 control
@@ -83,14 +92,16 @@ module eqr_demod
   cplx_d_t [NUM_TONES-1:0] demod_data_s6;
 
   for (genvar tone = 0; tone < NUM_TONES; tone++) begin : g_tone
-    mix_t [LANES-1:0] mix_re;
-    mix_t [LANES-1:0] mix_im;
-    mix_t [LANES-1:0] demod_mix_re_s5;
-    mix_t [LANES-1:0] demod_mix_im_s5;
-    sum_t [LANES-1:0] low_lane_re;
-    sum_t [LANES-1:0] low_lane_im;
-    sum_t [LANES-1:0] high_lane_re;
-    sum_t [LANES-1:0] high_lane_im;
+    lane_prod_t [LANES-1:0] lane_prod;
+    lane_prod_t [LANES-1:0] demod_prod_s5;
+    sum_t [LANES-1:0] low_cos_re;
+    sum_t [LANES-1:0] low_sin_re;
+    sum_t [LANES-1:0] low_cos_im;
+    sum_t [LANES-1:0] low_sin_im;
+    sum_t [LANES-1:0] high_cos_re;
+    sum_t [LANES-1:0] high_sin_re;
+    sum_t [LANES-1:0] high_cos_im;
+    sum_t [LANES-1:0] high_sin_im;
     sum_t low_re;
     sum_t low_im;
     sum_t high_re;
@@ -106,41 +117,56 @@ module eqr_demod
         .nco_demod_sin_s4_o(nco_demod_sin_s4[tone])
     );
 
-    // Mix each lane with its own phase
+    // Multiply each lane by its own phase
     always_comb begin
       for (int lane = 0; lane < LANES; lane++) begin
-        mix_re[lane] = product(acq_demod_lanes_s4_i.sample_i[lane], nco_demod_cos_s4[tone][lane]) +
+        lane_prod[lane].i_cos =
+            product(acq_demod_lanes_s4_i.sample_i[lane], nco_demod_cos_s4[tone][lane]);
+        lane_prod[lane].q_sin =
             product(acq_demod_lanes_s4_i.sample_q[lane], nco_demod_sin_s4[tone][lane]);
-        mix_im[lane] = product(acq_demod_lanes_s4_i.sample_q[lane], nco_demod_cos_s4[tone][lane]) -
+        lane_prod[lane].q_cos =
+            product(acq_demod_lanes_s4_i.sample_q[lane], nco_demod_cos_s4[tone][lane]);
+        lane_prod[lane].i_sin =
             product(acq_demod_lanes_s4_i.sample_i[lane], nco_demod_sin_s4[tone][lane]);
       end
     end
 
     // Load only cycles with window lanes to save power
+    // Stage 5 holds the bare products. Their mix additions sit in the stage-6 tree, because products
+    // and additions together miss the 12.5 ns stage.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        demod_mix_re_s5 <= '0;
-        demod_mix_im_s5 <= '0;
+        demod_prod_s5 <= '0;
       end else if (lanes_active_s4) begin
-        demod_mix_re_s5 <= mix_re;
-        demod_mix_im_s5 <= mix_im;
+        demod_prod_s5 <= lane_prod;
       end
     end
 
-    // Mask the lanes first so that each sum stays one adder tree
+    // Mask the products first so that each sum stays one adder tree
     always_comb begin
       for (int lane = 0; lane < LANES; lane++) begin
-        low_lane_re[lane]  = demod_ctrl_s5.lo_mask[lane] ? D_W'(demod_mix_re_s5[lane]) : SUM_ZERO;
-        low_lane_im[lane]  = demod_ctrl_s5.lo_mask[lane] ? D_W'(demod_mix_im_s5[lane]) : SUM_ZERO;
-        high_lane_re[lane] = demod_ctrl_s5.hi_mask[lane] ? D_W'(demod_mix_re_s5[lane]) : SUM_ZERO;
-        high_lane_im[lane] = demod_ctrl_s5.hi_mask[lane] ? D_W'(demod_mix_im_s5[lane]) : SUM_ZERO;
+        low_cos_re[lane]  = masked(demod_ctrl_s5.lo_mask[lane], demod_prod_s5[lane].i_cos);
+        low_sin_re[lane]  = masked(demod_ctrl_s5.lo_mask[lane], demod_prod_s5[lane].q_sin);
+        low_cos_im[lane]  = masked(demod_ctrl_s5.lo_mask[lane], demod_prod_s5[lane].q_cos);
+        low_sin_im[lane]  = masked(demod_ctrl_s5.lo_mask[lane], demod_prod_s5[lane].i_sin);
+        high_cos_re[lane] = masked(demod_ctrl_s5.hi_mask[lane], demod_prod_s5[lane].i_cos);
+        high_sin_re[lane] = masked(demod_ctrl_s5.hi_mask[lane], demod_prod_s5[lane].q_sin);
+        high_cos_im[lane] = masked(demod_ctrl_s5.hi_mask[lane], demod_prod_s5[lane].q_cos);
+        high_sin_im[lane] = masked(demod_ctrl_s5.hi_mask[lane], demod_prod_s5[lane].i_sin);
       end
     end
 
-    assign low_re = demod_carry_s6.re + low_lane_re[0] + low_lane_re[1] + low_lane_re[2] + low_lane_re[3];
-    assign low_im = demod_carry_s6.im + low_lane_im[0] + low_lane_im[1] + low_lane_im[2] + low_lane_im[3];
-    assign high_re = high_lane_re[0] + high_lane_re[1] + high_lane_re[2] + high_lane_re[3];
-    assign high_im = high_lane_im[0] + high_lane_im[1] + high_lane_im[2] + high_lane_im[3];
+    // Mix and sum, re = I cos + Q sin and im = Q cos - I sin
+    assign low_re = demod_carry_s6.re
+        + low_cos_re[0] + low_cos_re[1] + low_cos_re[2] + low_cos_re[3]
+        + low_sin_re[0] + low_sin_re[1] + low_sin_re[2] + low_sin_re[3];
+    assign low_im = demod_carry_s6.im
+        + low_cos_im[0] + low_cos_im[1] + low_cos_im[2] + low_cos_im[3]
+        - low_sin_im[0] - low_sin_im[1] - low_sin_im[2] - low_sin_im[3];
+    assign high_re = high_cos_re[0] + high_cos_re[1] + high_cos_re[2] + high_cos_re[3]
+        + high_sin_re[0] + high_sin_re[1] + high_sin_re[2] + high_sin_re[3];
+    assign high_im = high_cos_im[0] + high_cos_im[1] + high_cos_im[2] + high_cos_im[3]
+        - high_sin_im[0] - high_sin_im[1] - high_sin_im[2] - high_sin_im[3];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

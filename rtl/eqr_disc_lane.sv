@@ -14,10 +14,13 @@ module eqr_disc_lane
 );
 
   localparam int X_W = Z_W + 1;
-  localparam int ROT_W = COEF_W + X_W + 1;
+  localparam int ROT_PROD_W = COEF_W + X_W;
+  localparam int ROT_W = ROT_PROD_W + 1;
   localparam int ROT_SHIFT = 14;
-  localparam int BND_W = COEF_W + UV_W + 1;
+  localparam int BND_PROD_W = COEF_W + UV_W;
+  localparam int BND_W = BND_PROD_W + 1;
   localparam int BND_SHIFT = 15;
+  localparam int SQUARE_W = 2 * UV_W;
   localparam int RAD_W = RADIUS_W + 2;
   localparam int MAG_W = S_W + 1;
   localparam int BOUNDARIES = 3;
@@ -79,6 +82,10 @@ module eqr_disc_lane
   // Stage 10 signals
   logic valid_s10;
   carry_t carry_s10;
+  logic signed [ROT_PROD_W-1:0] rot_re_x_s9;
+  logic signed [ROT_PROD_W-1:0] rot_im_y_s9;
+  logic signed [ROT_PROD_W-1:0] rot_re_y_s9;
+  logic signed [ROT_PROD_W-1:0] rot_im_x_s9;
   // The low bits are dropped by the rounding shift
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [ROT_W-1:0] rotation_u_s9;
@@ -96,9 +103,16 @@ module eqr_disc_lane
   logic signed [COEF_W-1:0] normal_a_s10[BOUNDARIES];
   logic signed [COEF_W-1:0] normal_b_s10[BOUNDARIES];
   logic signed [UV_W-1:0] offset_e_s10[BOUNDARIES];
+  logic signed [BND_PROD_W-1:0] normal_a_u_s10[BOUNDARIES];
+  logic signed [BND_PROD_W-1:0] normal_b_v_s10[BOUNDARIES];
   logic signed [BND_W-1:0] boundary_sum_s10[BOUNDARIES];
-  logic signed [RAD_W-1:0] radius_slack_s10;
+  logic signed [SQUARE_W-1:0] square_u_s10;
+  logic signed [SQUARE_W-1:0] square_v_s10;
+  logic signed [RAD_W-1:0] radius_rest_s10;
   logic signed [S_W-1:0] distance_s11[BOUNDARIES];
+  logic signed [SQUARE_W-1:0] square_u_s11;
+  logic signed [RAD_W-1:0] radius_rest_s11;
+  logic signed [RAD_W-1:0] radius_slack_s11;
   logic outlier_s11;
   logic clip_s11;
 
@@ -217,13 +231,17 @@ module eqr_disc_lane
     end
   end
 
+  // Rotation products at operand width
+  assign rot_re_x_s9   = cfg_disc_i.rot_re * x_s9;
+  assign rot_im_y_s9   = cfg_disc_i.rot_im * y_s9;
+  assign rot_re_y_s9   = cfg_disc_i.rot_re * y_s9;
+  assign rot_im_x_s9   = cfg_disc_i.rot_im * x_s9;
+
   // Rotate and scale, rounding constant inside the adder tree
-  assign rotation_u_s9 = ROT_W'(cfg_disc_i.rot_re) * ROT_W'(x_s9)
-      - ROT_W'(cfg_disc_i.rot_im) * ROT_W'(y_s9) + ROT_W'(1 << (ROT_SHIFT - 1));
-  assign rotation_v_s9 = ROT_W'(cfg_disc_i.rot_re) * ROT_W'(y_s9)
-      + ROT_W'(cfg_disc_i.rot_im) * ROT_W'(x_s9) + ROT_W'(1 << (ROT_SHIFT - 1));
-  assign rotated_u_s9 = clip_rotated($signed(rotation_u_s9[ROT_W-1:ROT_SHIFT]));
-  assign rotated_v_s9 = clip_rotated($signed(rotation_v_s9[ROT_W-1:ROT_SHIFT]));
+  assign rotation_u_s9 = ROT_W'(rot_re_x_s9) - ROT_W'(rot_im_y_s9) + ROT_W'(1 << (ROT_SHIFT - 1));
+  assign rotation_v_s9 = ROT_W'(rot_re_y_s9) + ROT_W'(rot_im_x_s9) + ROT_W'(1 << (ROT_SHIFT - 1));
+  assign rotated_u_s9  = clip_rotated($signed(rotation_u_s9[ROT_W-1:ROT_SHIFT]));
+  assign rotated_v_s9  = clip_rotated($signed(rotation_v_s9[ROT_W-1:ROT_SHIFT]));
 
   // Stage 10 register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,15 +279,19 @@ module eqr_disc_lane
 
   // Signed distances, rounding and offset inside one adder tree
   for (genvar boundary = 0; boundary < BOUNDARIES; boundary++) begin : g_boundary
-    assign boundary_sum_s10[boundary] = BND_W'(normal_a_s10[boundary]) * BND_W'(u_s10)
-        + BND_W'(normal_b_s10[boundary]) * BND_W'(v_s10) + BND_W'(1 << (BND_SHIFT - 1))
+    assign normal_a_u_s10[boundary] = normal_a_s10[boundary] * u_s10;
+    assign normal_b_v_s10[boundary] = normal_b_s10[boundary] * v_s10;
+    assign boundary_sum_s10[boundary] = BND_W'(normal_a_u_s10[boundary])
+        + BND_W'(normal_b_v_s10[boundary]) + BND_W'(1 << (BND_SHIFT - 1))
         + (BND_W'(offset_e_s10[boundary]) <<< BND_SHIFT);
   end
 
-  // Radius test as one adder tree
-  assign radius_slack_s10 = $signed(
-      RAD_W'(cfg_disc_i.radius2)
-  ) - RAD_W'(u_s10) * RAD_W'(u_s10) - RAD_W'(v_s10) * RAD_W'(v_s10);
+  // Radius squares, v already taken from the radius
+  // The radius test ends in stage 12, because two squares and their compare in one tree miss the
+  // 12.5 ns stage. The outlier flag still lands in the stage-12 result register.
+  assign square_u_s10 = u_s10 * u_s10;
+  assign square_v_s10 = v_s10 * v_s10;
+  assign radius_rest_s10 = $signed(RAD_W'(cfg_disc_i.radius2)) - RAD_W'(square_v_s10);
 
   // Stage 11 register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -282,21 +304,27 @@ module eqr_disc_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      carry_s11   <= '0;
-      outlier_s11 <= 1'b0;
-      clip_s11    <= 1'b0;
+      carry_s11       <= '0;
+      square_u_s11    <= '0;
+      radius_rest_s11 <= '0;
+      clip_s11        <= 1'b0;
       for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
         distance_s11[boundary] <= '0;
       end
     end else if (valid_s10) begin
-      carry_s11   <= carry_s10;
-      outlier_s11 <= radius_slack_s10[RAD_W-1];
-      clip_s11    <= clip_s10;
+      carry_s11       <= carry_s10;
+      square_u_s11    <= square_u_s10;
+      radius_rest_s11 <= radius_rest_s10;
+      clip_s11        <= clip_s10;
       for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
         distance_s11[boundary] <= $signed(boundary_sum_s10[boundary][BND_W-1:BND_SHIFT]);
       end
     end
   end
+
+  // Finish the radius test
+  assign radius_slack_s11 = radius_rest_s11 - RAD_W'(square_u_s11);
+  assign outlier_s11 = radius_slack_s11[RAD_W-1];
 
   // Margin tests against each level, per boundary
   assign level_s11[LEVEL_GUARD] = cfg_disc_i.guard;

@@ -28,7 +28,8 @@ module eqr_integ_lane
     output cplx_acc_t lane_integ_sum_s8_o
 );
 
-  localparam int PROD_W = W_W + D_W + 1;
+  localparam int TERM_W = W_W + D_W;
+  localparam int PROD_W = TERM_W + 1;
   localparam int THRX_W = ACC_W + 1;
   localparam int WIDE_W = THR_W + ACC_W;
   localparam int CMP_W = ACC_W + 2;
@@ -45,6 +46,10 @@ module eqr_integ_lane
 
   kernel_entry_t kernel_s6;
   logic eligible_s6;
+  logic signed [TERM_W-1:0] term_rr_s6;
+  logic signed [TERM_W-1:0] term_ii_s6;
+  logic signed [TERM_W-1:0] term_ri_s6;
+  logic signed [TERM_W-1:0] term_ir_s6;
 
   logic signed [PROD_W-1:0] product_re_s7;
   logic signed [PROD_W-1:0] product_im_s7;
@@ -90,6 +95,12 @@ module eqr_integ_lane
   assign eligible_s6 = cfg_integ_i.early_en && !demod_lane_last_s6_i
       && ((LEN_W'(demod_lane_index_s6_i) + LEN_W'(1'b1)) >= cfg_integ_i.min_length);
 
+  // Weight products at operand width
+  assign term_rr_s6 = kernel_s6.weight_re * demod_lane_data_s6_i.re;
+  assign term_ii_s6 = kernel_s6.weight_im * demod_lane_data_s6_i.im;
+  assign term_ri_s6 = kernel_s6.weight_re * demod_lane_data_s6_i.im;
+  assign term_ir_s6 = kernel_s6.weight_im * demod_lane_data_s6_i.re;
+
   // Stage 7 weighted product and scaled thresholds
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,10 +110,8 @@ module eqr_integ_lane
       threshold_lo_s7 <= '0;
       eligible_s7     <= 1'b0;
     end else if (demod_lane_valid_s6_i) begin
-      product_re_s7 <= PROD_W'(kernel_s6.weight_re) * PROD_W'(demod_lane_data_s6_i.re)
-          - PROD_W'(kernel_s6.weight_im) * PROD_W'(demod_lane_data_s6_i.im);
-      product_im_s7 <= PROD_W'(kernel_s6.weight_re) * PROD_W'(demod_lane_data_s6_i.im)
-          + PROD_W'(kernel_s6.weight_im) * PROD_W'(demod_lane_data_s6_i.re);
+      product_re_s7 <= PROD_W'(term_rr_s6) - PROD_W'(term_ii_s6);
+      product_im_s7 <= PROD_W'(term_ri_s6) + PROD_W'(term_ir_s6);
       threshold_hi_s7 <= scale_threshold(kernel_s6.hi, cfg_integ_i.thr_shift);
       threshold_lo_s7 <= scale_threshold(kernel_s6.lo, cfg_integ_i.thr_shift);
       eligible_s7 <= eligible_s6;
