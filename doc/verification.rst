@@ -38,3 +38,81 @@ selected row to a copy, rebuilds the testbench at a reduced size and runs that
 test. Only a failure of the test, or the testbench's cycle watchdog, counts as
 a kill. A build error or a wall-clock time-out does not. Rows marked ``yes`` in
 the ``ci`` column run in CI.
+
+Top-level scenarios
+-------------------
+
+Each scenario of ``make tb-test`` is a named list of host operations and
+stimulus settings in ``dv/stim/``. The scenarios cover ordinary operation
+(``one_tone``, ``eight_tones``, ``feedback``), the corner cases of the
+requirements (``cable_delay``, ``early_first_cycle``, ``result_timeout``,
+``swap_mid_shot``, ``band_edge``, ``gap_final_cycle``), one scenario per review
+finding (see the review table), the targets (``feedback_latency``,
+``early_latency``, ``accuracy_low``, ``accuracy_mid``, ``accuracy_high``), the
+link, capture and fault mix, and directed cases that close gaps found by
+mutation and coverage. ``make tb-test-ends`` runs the suite, without the three
+accuracy runs, on NUM_TONES 1, MAX_WINDOW 64 and 512 and NUM_PEERS 0.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench with Verilator line, branch
+and user coverage into ``build/coverage/``, runs every top-level scenario of
+the default build as a separate process, eight at a time, and merges the data
+with ``verilator_coverage``. ``dv/coverage/report.py`` then reports the lines
+and branches of each RTL file in ``rtl/eqr.f`` and in total. The testbench and
+the bound checkers under ``rtl/sva/`` are not counted. A line or branch is
+counted once over all instances of its module, and a line is covered only when
+every block that Verilator places on it has run.
+
+The target fails when any of the following holds:
+
+* the total is below 90% of lines or of branches (files below 90% are listed
+  to point at the gaps);
+* a cover property in the bound checkers is never hit;
+* a scenario fails or leaves no coverage data, or the data cannot be read;
+* an exclusion no longer matches its code, matches no point, or was executed.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line, with the
+file, the line or range (and the branch arm when only one arm is excluded), the
+text expected on the first line, and the reason. Only code that the default
+build cannot reach is excluded. Note that Verilator does not count the arms of
+an ``if`` in a function when those arms end in ``return``, so functions are
+written with a result variable and a single ``return``.
+
+Proofs
+------
+
+``make formal`` runs the SymbiYosys proofs in ``formal/`` at NUM_TONES 2,
+MAX_WINDOW 64 and NUM_PEERS 1, each with a limit of 360 s. A proof that errors,
+times out or stays undecided is a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Properties
+     - Engine
+     - Result
+   * - ``link_rxq``
+     - receive queue order, no loss or duplicate, marks after CRC and overflow
+       drops, a good frame at the head 2 cycles after the port
+     - smtbmc yices, k-induction
+     - unbounded, passes
+   * - ``seq_results``
+     - a WAIT is clean only on a result with its own full shot id written after
+       the latest MEASURE; a slot of another id reports LOST
+     - abc pdr
+     - unbounded, passes
+   * - ``seq_wait``
+     - a WAIT never waits past its timeout, a result at the timeout wins, the
+       timeout path executes exactly t + 2 cycles after the WAIT started
+     - smtbmc yices, k-induction
+     - unbounded, passes
+   * - ``stream_records``
+     - one record per enabled tone per armed shot, in shot and tone order
+     - abc pdr
+     - does not close within 360 s (listed as a known issue)
+
+Each proved property is also written as concurrent SVA in the unit's bound
+checker, so it runs in every simulation.
