@@ -32,6 +32,8 @@ TB_C := \
 	dv/stim/eqr_scn_link.c \
 	dv/stim/eqr_scn_capture.c \
 	dv/stim/eqr_scn_checks.c \
+	dv/stim/eqr_scn_gaps.c \
+	dv/stim/eqr_scn_races.c \
 	$(filter-out dv/model/test_model.c,$(wildcard dv/model/eqr_model*.c))
 TB_OBJ := $(patsubst %.c,$(TB_DIR)/c/%.o,$(notdir $(TB_C)))
 TB_CFLAGS := -O2 -std=c11 -Wall -Isw -Idv/model -Idv/stim $(TB_DEFINES)

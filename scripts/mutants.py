@@ -227,11 +227,7 @@ def snapshot(jobs_root):
     return base
 
 
-def run_one(row, jobs_root):
-    work = os.path.join(jobs_root, row["id"])
-    shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(os.path.join(jobs_root, "base"), work)
-    path = os.path.join(work, row["file"])
+def run_mutation(path, row):
     with open(path) as handle:
         lines = handle.read().split("\n")
     # Find the drawn line by its text and its occurrence among identical lines
@@ -244,6 +240,15 @@ def run_one(row, jobs_root):
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    return "applied"
+
+
+def run_one(row, jobs_root):
+    work = os.path.join(jobs_root, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(os.path.join(jobs_root, "base"), work)
+    if run_mutation(os.path.join(work, row["file"]), row) != "applied":
+        return "gone"
     test = row["test"]
     size = ["NUM_TONES=" + MUTANT_BUILD[0], "MAX_WINDOW=" + MUTANT_BUILD[1], "NUM_PEERS=" + MUTANT_BUILD[2]]
     if test.startswith("tb:"):
@@ -290,6 +295,51 @@ def run(args):
     return 1 if failures else 0
 
 
+EQY_TEMPLATE = """[gold]
+read_slang {defines} --top {top} {gold}
+prep -top {top}
+
+[gate]
+read_slang {defines} --top {top} {gate}
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices
+"""
+
+
+def equiv(args):
+    # Prove a surviving mutant equivalent to the original unit with eqy
+    with open(TABLE) as handle:
+        row = next(row for row in csv.DictReader(handle, delimiter="\t") if row["id"] == args.id)
+    work = os.path.join(ROOT, "build", "mutants", "eqy", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    for side in ("gold", "gate"):
+        os.makedirs(os.path.join(work, side))
+        for name in args.files.split(","):
+            shutil.copy(os.path.join(ROOT, name), os.path.join(work, side))
+    if run_mutation(os.path.join(work, "gate", os.path.basename(row["file"])), row) != "applied":
+        print(f"mutants: {row['id']} line gone")
+        return 1
+    listed = [os.path.basename(name) for name in args.files.split(",")]
+    defines = "-DEQR_NUM_TONES=2 -DEQR_MAX_WINDOW=64 -DEQR_NUM_PEERS=1"
+    with open(os.path.join(work, "equiv.eqy"), "w") as handle:
+        handle.write(EQY_TEMPLATE.format(
+            defines=defines,
+            top=args.top,
+            gold=" ".join("gold/" + name for name in listed),
+            gate=" ".join("gate/" + name for name in listed)))
+    print(f"mutants: proving {row['id']} equivalent on {args.top}")
+    result = subprocess.run(["eqy", "-j", str(args.jobs), "-f", "equiv.eqy"], cwd=work,
+                            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+    # eqy leaves an empty file named after its verdict
+    status = "PASS" if os.path.exists(os.path.join(work, "equiv", "PASS")) else "FAIL"
+    print(f"mutants: {row['id']} equivalence {status}")
+    return 0 if result.returncode == 0 and status == "PASS" else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -301,8 +351,17 @@ def main():
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--jobs", type=int, default=4)
+    equiv_parser = sub.add_parser("equiv")
+    equiv_parser.add_argument("--id", required=True)
+    equiv_parser.add_argument("--top", required=True)
+    equiv_parser.add_argument("--files", required=True)
+    equiv_parser.add_argument("--jobs", type=int, default=6)
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    if args.command == "draw":
+        return draw(args)
+    if args.command == "equiv":
+        return equiv(args)
+    return run(args)
 
 
 if __name__ == "__main__":

@@ -103,6 +103,7 @@ static void clear_state(void) {
   eqr_m.max_dev_ideal = dev;
 
   eqr_m.last_jump_tick = -1000;
+  eqr_m.jump_ticks[0] = eqr_m.jump_ticks[1] = -1000;
   eqr_m.swap_apply_tick = -1000;
   eqr_m.last_busy_tick = -1000;
   eqr_seq_reset();
@@ -153,12 +154,20 @@ void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, cons
 
   if (jump) {
     eqr_m.last_jump_tick = eqr_m.tick;
+    eqr_m.jump_ticks[1] = eqr_m.jump_ticks[0];
+    eqr_m.jump_ticks[0] = eqr_m.tick;
     eqr_event(eqr_m.tick, ERR_TIMEBASE, 1, IRQ_ERROR, 1);
     eqr_windows_timebase();
-    eqr_seq_timebase(previous);
+    eqr_seq_jump(previous);
     eqr_link_timebase();
   } else {
     eqr_trig_issue();
+  }
+
+  /* The program runs on for two cycles after a jump, so windows it arms there are retired as well */
+  if (eqr_m.tick == eqr_m.jump_ticks[0] + 2 || eqr_m.tick == eqr_m.jump_ticks[1] + 2) {
+    eqr_windows_timebase();
+    eqr_seq_timebase();
   }
 
   eqr_adc_cycle(adc_valid, adc_i, adc_q, adc_ovr);

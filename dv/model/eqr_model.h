@@ -240,6 +240,7 @@ struct model {
   int64_t ts;
   int ts_valid;
   int64_t last_jump_tick;
+  int64_t jump_ticks[2];
 
   /* Host */
   struct cal_bank shadow, active;
@@ -375,7 +376,8 @@ void eqr_seq_reset(void);
 void eqr_seq_start(int64_t tick);
 void eqr_seq_stop(int64_t tick);
 void eqr_seq_cycle(void);
-void eqr_seq_timebase(int64_t previous_ts);
+void eqr_seq_jump(int64_t previous_ts);
+void eqr_seq_timebase(void);
 void eqr_seq_slot_write(int tone, uint16_t shot, int state, unsigned flags, int uncertain);
 void eqr_trig_issue(void);
 

@@ -529,12 +529,17 @@ void eqr_seq_cycle(void) {
 }
 
 /* Timebase jump: the trigger already in the output register leaves, the rest go */
-void eqr_seq_timebase(int64_t previous_ts) {
+void eqr_seq_jump(int64_t previous_ts) {
   int64_t leaving = (int64_t)(((uint64_t)previous_ts + 1) & TS_MASK);
   int kept = 0;
   for (int i = 0; i < eqr_m.trig_count; i++)
     if (eqr_m.trig_queue[i].time != leaving) eqr_m.trig_queue[kept++] = eqr_m.trig_queue[i];
   eqr_m.trig_count = kept;
+  discard_triggers(0, 1);
+}
+
+/* Discard and abort two cycles after the jump, where a MEASURE of that cycle meets them */
+void eqr_seq_timebase(void) {
   discard_triggers(0, 1);
 
   if (eqr_m.seq_state != SEQ_RUNNING) return;

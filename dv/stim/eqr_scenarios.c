@@ -421,6 +421,8 @@ static const struct scenario_table tables[] = {
     {eqr_link_scenarios, &eqr_link_scenario_count},
     {eqr_capture_scenarios, &eqr_capture_scenario_count},
     {eqr_check_scenarios, &eqr_check_scenario_count},
+    {eqr_gap_scenarios, &eqr_gap_scenario_count},
+    {eqr_race_scenarios, &eqr_race_scenario_count},
 };
 
 #define TABLE_COUNT ((int)(sizeof tables / sizeof tables[0]))

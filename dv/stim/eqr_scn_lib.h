@@ -120,6 +120,10 @@ extern const struct scenario eqr_capture_scenarios[];
 extern const int eqr_capture_scenario_count;
 extern const struct scenario eqr_check_scenarios[];
 extern const int eqr_check_scenario_count;
+extern const struct scenario eqr_gap_scenarios[];
+extern const int eqr_gap_scenario_count;
+extern const struct scenario eqr_race_scenarios[];
+extern const int eqr_race_scenario_count;
 
 /* Checks and the op list */
 void check(int condition, const char *what);
