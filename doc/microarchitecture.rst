@@ -103,6 +103,15 @@ FIFO and the queues never overflow. The bound checkers assert this.
 Sequencer
 ---------
 
+``eqr_sequencer`` holds the run state, aborts, stop and the host notices, and
+connects its sub-modules: ``eqr_seq_fetch`` (program memory, fetch address,
+instruction register and prefetch buffer), ``eqr_seq_exec`` (the execute
+decision), ``eqr_seq_wait`` (WAIT and the BRANCH that follows it),
+``eqr_seq_branch`` (branch resolution), ``eqr_seq_state`` (registers,
+counters, time references, result bits and credits), ``eqr_seq_results``
+(result slots), ``eqr_seq_peer`` (WAIT on a peer) and ``eqr_seq_trig_queue``
+(sorted trigger queue and output register).
+
 The program memory is a single-port SRAM whose read data goes straight into
 the instruction register. Sequential instructions issue one per cycle, and a
 taken transfer costs one idle cycle. While a WAIT stalls, the engine fetches

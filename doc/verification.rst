@@ -116,3 +116,38 @@ times out or stays undecided is a failure.
 
 Each proved property is also written as concurrent SVA in the unit's bound
 checker, so it runs in every simulation.
+
+Mutant results
+--------------
+
+All 30 rows were run with ``scripts/mutants.py run`` at NUM_TONES 2,
+MAX_WINDOW 64 and NUM_PEERS 1. 20 were killed by the test first named in their
+row. Of the ten that survived, seven (M05, M06, M11, M13, M14, M21 and M28) were
+killed by scenarios written or chosen for them, which now stand in their rows.
+The remaining three are handled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Outcome
+     - Reason
+   * - M17
+     - proved equivalent (``scripts/mutants.py equiv --id M17 --top
+       eqr_acq_front``)
+     - The clamp returns the lower limit either way when the value equals it.
+   * - M07
+     - waived
+     - The fault leaves the program memory fetch running for one cycle after
+       an abort. The sequencer has left the running state by then, and START
+       reloads the fetch address and clears the instruction register, so no
+       port sees the difference.
+   * - M08
+     - waived
+     - The fault keeps the stored end of the previous window across a timebase
+       jump inside the front. The sequencer flushes the front two cycles after
+       every jump, and the flush recomputes the stored end from the windows
+       that survive, so the block never acts on the stale end.
+
+Rows marked ``yes`` in the ``ci`` column are the killed rows, and ``make
+mutants`` runs them in CI.

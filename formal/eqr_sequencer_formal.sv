@@ -8,46 +8,46 @@ module eqr_sequencer_formal
 
     input logic [INSTR_W-1:0] program_word_i,
 
-    input logic                          [      TS_W-1:0] ts_i,
-    input logic                                           host_seq_start_i,
-    input logic                                           host_seq_stop_i,
-    input logic                          [      PC_W-1:0] host_seq_start_pc_i,
-    input logic                                           host_seq_next_shot_valid_i,
-    input logic                          [    SHOT_W-1:0] host_seq_next_shot_i,
-    input table_req_t                                     host_seq_prog_i,
-    input logic                          [PEER_PORTS-1:0] host_seq_peer_en_i,
-    input logic                                           acq_seq_win_ready_i,
-    input logic                                           acq_seq_tb_jump_i,
-    input result_t     [MAX_TONES-1:0]                    disc_seq_result_s12_i,
-    input null_evt_t                                      acq_seq_null_i,
-    input logic                                           stream_seq_record_done_i,
-    input logic                                           stream_seq_shot_done_i,
-    input peer_frame_t [PEER_PORTS-1:0]                   link_seq_head_i
+    input logic        [      TS_W-1:0] ts_i,
+    input logic                         host_seq_start_i,
+    input logic                         host_seq_stop_i,
+    input logic        [      PC_W-1:0] host_seq_start_pc_i,
+    input logic                         host_seq_next_shot_valid_i,
+    input logic        [    SHOT_W-1:0] host_seq_next_shot_i,
+    input table_req_t                   host_seq_prog_i,
+    input logic        [PEER_PORTS-1:0] host_seq_peer_en_i,
+    input logic                         acq_seq_win_ready_i,
+    input logic                         acq_seq_tb_jump_i,
+    input result_t     [ MAX_TONES-1:0] disc_seq_result_s12_i,
+    input null_evt_t                    acq_seq_null_i,
+    input logic                         stream_seq_record_done_i,
+    input logic                         stream_seq_shot_done_i,
+    input peer_frame_t [PEER_PORTS-1:0] link_seq_head_i
 );
 
   localparam logic [1:0] STATE_RUNNING = 2'd1;
   localparam logic [4:0] OPCODE_WAIT = 5'd3;
 
-  logic [      63:0] prog_rdata;
-  logic [       1:0] run_state;
-  abort_e            abort_cause;
-  logic [  PC_W-1:0] host_pc;
-  logic [SHOT_W-1:0] next_shot;
-  logic              irq_halt;
-  logic              irq_abort;
-  logic              irq_soft;
-  logic              irq_stopped;
-  logic [       7:0] irq_code;
-  err_inc_t          seq_err;
-  win_desc_t         win;
-  logic              win_valid;
-  logic              trig_left_valid;
-  logic [SHOT_W-1:0] trig_left_shot;
-  logic              acq_flush;
-  armed_shot_t       armed;
-  link_send_t        link_send;
-  logic [PEER_PORTS-1:0] link_pop;
-  trig_t             trig;
+  logic        [          63:0] prog_rdata;
+  logic        [           1:0] run_state;
+  abort_e                       abort_cause;
+  logic        [      PC_W-1:0] host_pc;
+  logic        [    SHOT_W-1:0] next_shot;
+  logic                         irq_halt;
+  logic                         irq_abort;
+  logic                         irq_soft;
+  logic                         irq_stopped;
+  logic        [           7:0] irq_code;
+  err_inc_t                     seq_err;
+  win_desc_t                    win;
+  logic                         win_valid;
+  logic                         trig_left_valid;
+  logic        [    SHOT_W-1:0] trig_left_shot;
+  logic                         acq_flush;
+  armed_shot_t                  armed;
+  link_send_t                   link_send;
+  logic        [PEER_PORTS-1:0] link_pop;
+  trig_t                        trig;
 
   eqr_sequencer u_seq (
       .clk                       (clk),
@@ -110,37 +110,37 @@ module eqr_sequencer_formal
   end
 
   // Decode the executing instruction from the field table
-  logic [INSTR_W-1:0]   instr;
+  logic [  INSTR_W-1:0] instr;
   logic                 running;
   logic                 in_wait;
   logic                 peer_mode;
   logic [MAX_TONES-1:0] wait_tones;
-  logic [PC_W-1:0]      timeout_target;
-  logic [TOFF_W-1:0]    timeout;
+  logic [     PC_W-1:0] timeout_target;
+  logic [   TOFF_W-1:0] timeout;
   logic                 result_ready;
   logic                 leave;
   logic                 ir_reload;
 
-  assign instr = u_seq.ir_q;
+  assign instr = u_seq.fetch_core_ir;
   assign running = run_state == STATE_RUNNING;
-  assign in_wait = running && u_seq.ir_valid_q && (instr[63:59] == OPCODE_WAIT);
+  assign in_wait = running && u_seq.fetch_core_ir_valid && (instr[63:59] == OPCODE_WAIT);
   assign peer_mode = instr[58];
   assign wait_tones = instr[37:30];
   assign timeout_target = instr[29:20];
   assign timeout = instr[19:0];
-  assign result_ready = peer_mode ? u_seq.peer_complete
-      : ((u_seq.tones_ready | ~wait_tones) == '1);
+  assign result_ready = peer_mode ? u_seq.peer_complete : ((u_seq.tones_ready | ~wait_tones) == '1);
   assign leave = u_seq.leave || u_seq.start;
-  assign ir_reload = leave || (u_seq.ir_action != 3'd0);
+  assign ir_reload = leave || u_seq.exec_fetch_ir_ram || u_seq.exec_fetch_ir_buffer
+      || u_seq.exec_fetch_ir_follow || u_seq.exec_fetch_ir_empty;
 
   // Follow one WAIT from its first cycle
-  logic              instance_q;
-  logic              pending_q;
-  logic [TOFF_W:0]   age_q;
-  logic              starting;
-  logic              pending;
-  logic [TOFF_W:0]   age;
-  logic              timeout_due;
+  logic            instance_q;
+  logic            pending_q;
+  logic [TOFF_W:0] age_q;
+  logic            starting;
+  logic            pending;
+  logic [TOFF_W:0] age;
+  logic            timeout_due;
 
   assign starting = in_wait && !instance_q;
   assign pending = in_wait && (starting || pending_q);
@@ -182,23 +182,28 @@ module eqr_sequencer_formal
   always_comb begin
     if (rst_n) begin
       wait_within_timeout : assert (!pending || (age <= {1'b0, timeout}));
-      result_wins_over_timeout : assert (!(pending && (age == {1'b0, timeout}) && result_ready
+      result_wins_over_timeout :
+      assert (!(pending && (age == {1'b0, timeout}) && result_ready
           && !leave) || u_seq.wait_complete);
       complete_only_when_ready : assert (!u_seq.wait_complete || (pending && result_ready));
-      timeout_path_at_t_plus_2 : assert (!timeout_next_q || leave
-          || (u_seq.ir_valid_q && (u_seq.ir_pc_q == target_q)));
+      timeout_path_at_t_plus_2 :
+      assert (!timeout_next_q || leave
+          || (u_seq.fetch_core_ir_valid && (u_seq.fetch_core_ir_pc == target_q)));
     end
   end
 
   // Tie the harness to the WAIT state, so that induction closes
   always_comb begin
     if (rst_n) begin
-      helper_wait_count : assert (!pending_q || (u_seq.wait_started_q
-          && ({1'b0, u_seq.wait_count_q} == age_q) && !u_seq.wait_done_q));
-      helper_instance : assert (instance_q == u_seq.wait_started_q);
-      helper_timeout_fetch : assert (!timeout_q || (!u_seq.ir_valid_q && running
-          && (u_seq.fetch_pc_q == target_q)));
-      helper_completed : assert (!(in_wait && instance_q && !pending_q) || u_seq.wait_done_q);
+      helper_wait_count :
+      assert (!pending_q || (u_seq.u_wait.wait_started_q
+          && ({1'b0, u_seq.u_wait.wait_count_q} == age_q) && !u_seq.u_wait.wait_done_q));
+      helper_instance : assert (instance_q == u_seq.u_wait.wait_started_q);
+      helper_timeout_fetch :
+      assert (!timeout_q || (!u_seq.fetch_core_ir_valid && running
+          && (u_seq.fetch_core_pc == target_q)));
+      helper_completed :
+      assert (!(in_wait && instance_q && !pending_q) || u_seq.u_wait.wait_done_q);
     end
   end
 

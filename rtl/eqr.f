@@ -14,6 +14,11 @@ rtl/eqr_discriminator.sv
 rtl/eqr_seq_results.sv
 rtl/eqr_seq_trig_queue.sv
 rtl/eqr_seq_peer.sv
+rtl/eqr_seq_branch.sv
+rtl/eqr_seq_fetch.sv
+rtl/eqr_seq_wait.sv
+rtl/eqr_seq_exec.sv
+rtl/eqr_seq_state.sv
 rtl/eqr_sequencer.sv
 rtl/eqr_host_apb.sv
 rtl/eqr_host_bank.sv

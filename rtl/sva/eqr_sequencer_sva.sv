@@ -29,22 +29,22 @@ module eqr_sequencer_sva
     input logic                         seq_host_irq_halt_o,
     input logic                         seq_host_irq_stopped_o,
 
-    input logic                            ir_valid,
-    input logic            [  INSTR_W-1:0] ir,
-    input logic            [     PC_W-1:0] ir_pc,
-    input logic                            ir_hold,
-    input logic                            leave,
-    input logic                            wait_complete,
-    input logic                            peer_complete,
-    input logic                            prepare,
-    input logic            [MAX_TONES-1:0] prepare_tones,
-    input logic            [   SHOT_W-1:0] prepare_shot,
-    input result_t         [MAX_TONES-1:0] result,
-    input null_evt_t                       null_event,
-    input logic            [   SHOT_W-1:0] wait_shot,
-    input logic            [MAX_TONES-1:0] tones_ready,
-    input logic            [MAX_TONES-1:0] tones_flagged,
-    input state_e          [MAX_TONES-1:0] tones_state
+    input logic                      ir_valid,
+    input logic      [  INSTR_W-1:0] ir,
+    input logic      [     PC_W-1:0] ir_pc,
+    input logic                      ir_hold,
+    input logic                      leave,
+    input logic                      wait_complete,
+    input logic                      peer_complete,
+    input logic                      prepare,
+    input logic      [MAX_TONES-1:0] prepare_tones,
+    input logic      [   SHOT_W-1:0] prepare_shot,
+    input result_t   [MAX_TONES-1:0] result,
+    input null_evt_t                 null_event,
+    input logic      [   SHOT_W-1:0] wait_shot,
+    input logic      [MAX_TONES-1:0] tones_ready,
+    input logic      [MAX_TONES-1:0] tones_flagged,
+    input state_e    [MAX_TONES-1:0] tones_state
 );
 
   logic checks_on_q;
@@ -155,7 +155,9 @@ module eqr_sequencer_sva
 
   timeout_path_at_t_plus_2 :
   assert property (@(posedge clk) disable iff (!checks_on_q)
-    timeout_due ##1 !leave |=> leave || (ir_valid && (ir_pc == $past(ir[29:20], 2))));
+    timeout_due ##1 !leave |=> leave || (ir_valid && (ir_pc == $past(
+      ir[29:20], 2
+  ))));
 
   wait_timed_out :
   cover property (@(posedge clk) disable iff (!checks_on_q) timeout_due);
@@ -164,19 +166,19 @@ module eqr_sequencer_sva
 
   // Result slots against a reference model
   for (genvar tone = 0; tone < NUM_TONES; tone++) begin : gen_tone
-    logic   [SLOTS-1:0][SHOT_W-1:0] model_shot_q;
-    logic   [SLOTS-1:0]             model_valid_q;
-    state_e [SLOTS-1:0]             model_state_q;
-    logic   [SLOTS-1:0]             model_flagged_q;
-    logic                           result_flagged;
-    logic                           null_tone;
-    logic   [ SLOT_W-1:0]           slot;
-    logic                           holds_other;
-    logic                           result_now;
-    logic                           null_now;
-    logic                           expect_ready;
-    state_e                         expect_state;
-    logic                           expect_flagged;
+    logic   [ SLOTS-1:0][SHOT_W-1:0] model_shot_q;
+    logic   [ SLOTS-1:0]             model_valid_q;
+    state_e [ SLOTS-1:0]             model_state_q;
+    logic   [ SLOTS-1:0]             model_flagged_q;
+    logic                            result_flagged;
+    logic                            null_tone;
+    logic   [SLOT_W-1:0]             slot;
+    logic                            holds_other;
+    logic                            result_now;
+    logic                            null_now;
+    logic                            expect_ready;
+    state_e                          expect_state;
+    logic                            expect_flagged;
 
     assign result_flagged = |(result[tone].flags & ERROR_FLAGS);
     assign null_tone = null_event.valid && null_event.tag.tones[tone];
@@ -243,45 +245,46 @@ module eqr_sequencer_sva
 endmodule
 
 bind eqr_sequencer eqr_sequencer_sva u_sequencer_sva (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .running                  (running),
-    .any_abort                (any_abort),
-    .stop                     (stop),
-    .wait_hold                (wait_hold),
-    .wait_done_q              (wait_done_q),
-    .wait_elapsed             (wait_elapsed),
-    .wait_timeout             (wait_instr.t),
-    .buffer_load              (ir_action == IR_BUFFER),
-    .record_credits_q         (record_credits_q),
-    .shot_credits_q           (shot_credits_q),
-    .host_prog_valid          (host_seq_prog_i.valid),
-    .seq_acq_win_valid_o      (seq_acq_win_valid_o),
-    .acq_seq_win_ready_i      (acq_seq_win_ready_i),
-    .win_tag                  (seq_acq_win_o.tag),
-    .seq_stream_armed_o       (seq_stream_armed_o),
+    .clk(clk),
+    .rst_n(rst_n),
+    .running(running),
+    .any_abort(any_abort),
+    .stop(stop),
+    .wait_hold(u_wait.wait_hold),
+    .wait_done_q(u_wait.wait_done_q),
+    .wait_elapsed(u_wait.wait_elapsed),
+    .wait_timeout(u_wait.wait_instr.t),
+    .buffer_load(exec_fetch_ir_buffer),
+    .record_credits_q(u_state.record_credits_q),
+    .shot_credits_q(u_state.shot_credits_q),
+    .host_prog_valid(host_seq_prog_i.valid),
+    .seq_acq_win_valid_o(seq_acq_win_valid_o),
+    .acq_seq_win_ready_i(acq_seq_win_ready_i),
+    .win_tag(seq_acq_win_o.tag),
+    .seq_stream_armed_o(seq_stream_armed_o),
     .seq_acq_trig_left_valid_o(seq_acq_trig_left_valid_o),
-    .trig_valid               (trig_o.valid),
-    .seq_acq_flush_o          (seq_acq_flush_o),
-    .seq_link_pop_o           (seq_link_pop_o),
-    .seq_host_irq_abort_o     (seq_host_irq_abort_o),
-    .seq_host_irq_halt_o      (seq_host_irq_halt_o),
-    .seq_host_irq_stopped_o   (seq_host_irq_stopped_o),
-    .ir_valid                 (ir_valid_q),
-    .ir                       (ir_q),
-    .ir_pc                    (ir_pc_q),
-    .ir_hold                  (ir_action == IR_HOLD),
-    .leave                    (leave || start),
-    .wait_complete            (wait_complete),
-    .peer_complete            (peer_complete),
-    .prepare                  (measure_go),
-    .prepare_tones            (timed.tones),
-    .prepare_shot             (next_shot_q),
-    .result                   (disc_seq_result_s12_i),
-    .null_event               (acq_seq_null_i),
-    .wait_shot                (wait_shot),
-    .tones_ready              (tones_ready),
-    .tones_flagged            (tones_flagged),
-    .tones_state              (tones_state)
+    .trig_valid(trig_o.valid),
+    .seq_acq_flush_o(seq_acq_flush_o),
+    .seq_link_pop_o(seq_link_pop_o),
+    .seq_host_irq_abort_o(seq_host_irq_abort_o),
+    .seq_host_irq_halt_o(seq_host_irq_halt_o),
+    .seq_host_irq_stopped_o(seq_host_irq_stopped_o),
+    .ir_valid(fetch_core_ir_valid),
+    .ir(fetch_core_ir),
+    .ir_pc(fetch_core_ir_pc),
+    .ir_hold                  (!(exec_fetch_ir_ram || exec_fetch_ir_buffer
+        || exec_fetch_ir_follow || exec_fetch_ir_empty)),
+    .leave(leave || start),
+    .wait_complete(wait_complete),
+    .peer_complete(peer_complete),
+    .prepare(measure_go),
+    .prepare_tones(measure_tones),
+    .prepare_shot(next_shot),
+    .result(disc_seq_result_s12_i),
+    .null_event(acq_seq_null_i),
+    .wait_shot(wait_shot),
+    .tones_ready(tones_ready),
+    .tones_flagged(tones_flagged),
+    .tones_state(tones_state)
 );
 
