@@ -86,6 +86,7 @@ scripts with the IHP SG13G2 PDK.
 | Integrated IQ against the bit-true model | within 2 LSB | 0 LSB on every record | `make tb-test` |
 | Integrated IQ against the ideal double-precision model | within 2 LSB | up to 567 LSB (missed, see below) | `make tb-test` (`eight_tones`) |
 | NCO worst spur | 80 dB below the tone | 113.4 dB below the tone | `make nco-test` |
+| Line and branch coverage of the RTL, default build | 90% | 99.5% of lines (1,452 of 1,460), 98.1% of branches (523 of 533), 13 of 13 cover points | `make coverage` |
 | Fault mix, 2,000 shots on eight tones | no hang, no lost or duplicated record, no unflagged mismatch | none of these | `make tb-test` (`fault_mix`) |
 
 ## Known issues
@@ -101,11 +102,29 @@ scripts with the IHP SG13G2 PDK.
   it. The other three proofs close unbounded.
 - Synthesis of the full default build did not finish during the first run of
   `make synth`, so full-size cell counts and timing are not yet measured. A
-  reduced build (1 tone, window 64, 1 peer) synthesized to 394,544 cells and
-  failed setup at the slow corner before placement, worst -5.27 ns in the
-  discriminator's radius test. The failing paths and the planned fixes are
-  listed in `doc/verification.rst`.
-- The per-tone logic is about 245,000 cells, far above the architecture's
-  estimate, mostly in the NCO, the mixer and the discriminator. Layout of the
-  whole block is therefore out of reach of `make pnr` at full size, and a
-  layout of the reduced build has not completed.
+  reduced build (`make synth EQR_NUM_TONES=1 EQR_MAX_WINDOW=64
+  EQR_NUM_PEERS=1`) synthesized to 394,544 cells and failed setup at the slow
+  corner before placement (data pins only): discriminator stage 11
+  (-5.27 ns) and stage 10 (-0.86 ns), the sequencer's program memory output
+  through the fused BRANCH abort into the trigger queue (-2.25 ns), and mixer
+  stage 5 (-1.22 ns). The path from program and table read data to `prdata`
+  (-0.23 ns) is fixed. The mixer and the discriminator were then restructured
+  (lane products registered in stage 5, the radius test split across stages
+  11 and 12, products at operand width) and have not been timed again. Yosys
+  builds full-width array multipliers, so Booth mapping in the flow is the
+  next step, and the sequencer needs the BRANCH after a WAIT resolved from a
+  register in the WAIT's first cycle.
+- The per-tone logic is about 245,000 cells, far above the estimate in the
+  Eder-QRS architecture, section Budgets, mostly in the NCO, the mixer and the
+  discriminator. Layout of the whole block is therefore out of reach of
+  `make pnr` at full size, and a layout of the reduced build has not
+  completed.
+- The `m_axis_tready` input reaches the record FIFO and capture RAM read
+  enables through a few gates, which the synthesis has not yet timed.
+- The specification does not yet fix the cycle in which a queued trigger frees
+  its entry, the program counter reported for a TIMEBASE abort, or the cycle
+  in which the window queue frees an entry. The design and the model agree on
+  all three in every scenario run.
+- The capture engine repeats the record FIFO's two-entry output buffer, and
+  the RAM wrappers repeat the macro mapping for each depth. Both could share a
+  module.
