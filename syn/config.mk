@@ -2,7 +2,9 @@
 
 EQR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export DESIGN_NAME = eqr_top
+# Top of the run, eqr_top or one unit for a unit layout
+EQR_TOP ?= eqr_top
+export DESIGN_NAME = $(EQR_TOP)
 export DESIGN_NICKNAME = eqr
 export PLATFORM = ihp-sg13g2
 

@@ -1,6 +1,6 @@
 # Eder-QRS timing constraints
 
-current_design eqr_top
+current_design $::env(DESIGN_NAME)
 
 set clk_period 12.5
 
@@ -25,7 +25,8 @@ set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
 
-# Outputs, every one driven from a register
+# Outputs. Every top-level output is driven from a register. Unit outputs laid out
+# alone get the same budget as the neighbouring unit's input.
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 

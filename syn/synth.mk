@@ -4,11 +4,12 @@ SYN_CONFIG := $(abspath syn/config.mk)
 SYN_WORK := $(abspath $(BUILD))/synth
 SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG)
 
-# Layout runs a reduced build, because the full one is far past what routes in an hour
-PNR_SIZE := EQR_NUM_TONES=1 EQR_MAX_WINDOW=64 EQR_NUM_PEERS=1
+# Layout runs unit by unit at the default build size, because the whole block is far
+# past what routes in an hour
+PNR_UNITS ?= eqr_link eqr_stream
 
 SYN_FULL = $(SYN_FLOW) WORK_HOME=$(SYN_WORK)/full FLOW_VARIANT=full
-SYN_REDUCED = $(SYN_FLOW) WORK_HOME=$(SYN_WORK)/reduced FLOW_VARIANT=reduced $(PNR_SIZE)
+SYN_UNIT = $(SYN_FLOW) WORK_HOME=$(SYN_WORK)/$$unit FLOW_VARIANT=$$unit EQR_TOP=$$unit
 
 .PHONY: synth pnr syn-flow-check
 
@@ -24,8 +25,10 @@ synth: syn-flow-check
 	@python3 syn/check_reports.py $(SYN_WORK)/full/reports/ihp-sg13g2/eqr/full
 
 pnr: syn-flow-check
-	@echo "pnr: placing and routing the reduced build ($(PNR_SIZE))"
-	@$(SYN_REDUCED)
-	@echo "pnr: timing the routed design at the slow and fast corners"
-	@$(SYN_REDUCED) EQR_SIGNOFF=1 RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=eqr_sta run
-	@python3 syn/check_reports.py --signoff $(SYN_WORK)/reduced/reports/ihp-sg13g2/eqr/reduced
+	@for unit in $(PNR_UNITS); do \
+	  echo "pnr: placing and routing $$unit at the default build size"; \
+	  $(SYN_UNIT) || exit 1; \
+	  echo "pnr: timing $$unit at the slow and fast corners"; \
+	  $(SYN_UNIT) EQR_SIGNOFF=1 RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=eqr_sta run || exit 1; \
+	  python3 syn/check_reports.py --signoff $(SYN_WORK)/$$unit/reports/ihp-sg13g2/eqr/$$unit || exit 1; \
+	done
