@@ -43,7 +43,7 @@ package ``eqr_pkg`` reads.
      - Result link receive ports
 
 Derived widths: ``KIDX_W = log2(MAX_WINDOW)`` and
-``ACC_W = 48 + log2(MAX_WINDOW)``.
+``ACC_W = 36 + log2(MAX_WINDOW)``.
 
 Clock and reset
 ---------------
@@ -230,18 +230,21 @@ signed w-bit range.
 IQ correction
 ^^^^^^^^^^^^^
 
-Each raw sample (I, Q) is corrected with the front calibration:
+Each raw sample (I, Q) is corrected with the front calibration and rounded
+once to 4 fraction bits of an ADC LSB:
 
 .. code-block:: text
 
    xi = I - dc_i
    xq = Q - dc_q
-   I' = sat(rnd(m00 * xi + m01 * xq, 14), 14)
-   Q' = sat(rnd(m10 * xi + m11 * xq, 14), 14)
+   I' = sat(rnd(m00 * xi + m01 * xq, 10), 17)
+   Q' = sat(rnd(m10 * xi + m11 * xq, 10), 17)
 
-The matrix entries are signed Q2.14, so identity is ``m00 = m11 = 16384``. A
-sample whose I' or Q' clips is treated as overrange. A missing sample
-(``adc_valid_i`` low) enters the mix as I' = Q' = 0.
+The matrix entries are signed Q2.14, so identity is ``m00 = m11 = 16384``.
+I' and Q' are in units of 1/16 ADC LSB, so the corrected sample covers
+-4096 to +4095.9375 ADC LSB. A sample whose I' or Q' clips is treated as
+overrange. A missing sample (``adc_valid_i`` low) enters the mix as
+I' = Q' = 0.
 
 NCO
 ^^^
@@ -249,27 +252,33 @@ NCO
 Each tone has a frequency word F and a phase offset P, both 32 bits. The phase
 of sample n is ``phi = (F * n + P) mod 2^32``. The phase is split into a
 quadrant ``q = phi[31:30]``, a table address ``a = phi[29:22]`` and a signed
-offset ``d = phi[21:0] - 2^21``.
+offset ``d = phi[21:0] - 2^21`` from the centre of the table bin.
 
-The quarter-wave table holds 256 entries at bin centres:
-
-.. code-block:: text
-
-   T[a] = round(32767 * sin(pi/2 * (a + 0.5) / 256)),  a = 0 .. 255
-
-with ordinary rounding to nearest. Its largest entry is 32767. Sine and
-cosine of the quadrant-zero angle are corrected to first order:
+The quarter-wave table holds 256 sine values T at the bin centres and 256
+slopes G, both scaled by k, the midpoint of the cosine over half a bin:
 
 .. code-block:: text
 
-   s0 = T[a]
-   c0 = T[255 - a]
-   e  = rnd(d * 51472, 13)               (2 pi d in units of 2^-32 turn)
-   s1 = sat(s0 + rnd(c0 * e, 32), 16) limited to +-32767
-   c1 = sat(c0 - rnd(s0 * e, 32), 16) limited to +-32767
+   theta[a] = pi/2 * (a + 0.5) / 256
+   k        = (1 + cos(pi / 1024)) / 2
+   T[a]     = round(2^21 * k * sin(theta[a]))            0 <= T[a] < 2^21
+   G[a]     = round(2^16 * k * sin(theta[a]) * pi / 4)   0 <= G[a] <= 51472
 
-Both s1 and c1 are limited to the range -32767 to +32767. The quadrant then
-gives sine and cosine of phi:
+with ordinary rounding to nearest. The scale k splits the error of the
+first-order correction evenly above and below the exact value. Sine and
+cosine of the quadrant-zero angle are corrected to first order and rounded
+once to the 20-bit output:
+
+.. code-block:: text
+
+   dt = rnd(d, 8)                                 -8192 .. 8192
+   s1 = T[a]       + rnd(G[255 - a] * dt, 16)
+   c1 = T[255 - a] - rnd(G[a] * dt, 16)
+   s  = min(rnd(s1, 2), 524287)
+   c  = min(rnd(c1, 2), 524287)
+
+Both s and c lie in 0 to 524287, in units of 2^-19. The quadrant then gives
+sine and cosine of phi:
 
 .. list-table::
    :header-rows: 1
@@ -278,17 +287,17 @@ gives sine and cosine of phi:
      - sin
      - cos
    * - 0
-     - s1
-     - c1
+     - s
+     - c
    * - 1
-     - c1
-     - -s1
+     - c
+     - -s
    * - 2
-     - -s1
-     - -c1
+     - -s
+     - -c
    * - 3
-     - -c1
-     - s1
+     - -c
+     - s
 
 The NCO has no state. Its phase is computed from the timestamp, so it stays
 coherent across syncs, bank swaps and windows.
@@ -297,7 +306,7 @@ Mixing and window cycles
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each corrected sample x = I' + jQ' is mixed down with ``x * (cos phi - j sin
-phi)``:
+phi)``, exactly:
 
 .. code-block:: text
 
@@ -305,9 +314,16 @@ phi)``:
    im = Q' * cos - I' * sin
 
 Window cycle k of a window whose first sample is n0 covers samples ``n0 + 4k``
-to ``n0 + 4k + 3``. Its demodulated value ``D_k`` is the exact sum of the four
-mixed samples of those sample times, for each tone. A window cycle may span
-two ADC cycles.
+to ``n0 + 4k + 3``. A window cycle may span two ADC cycles. Its demodulated
+value is the exact sum of the four mixed samples, rounded once to 4 fraction
+bits of an ADC LSB, for each tone:
+
+.. code-block:: text
+
+   D_k = rnd(sum of the four mixed samples, 19)       per component
+
+Every component of ``D_k`` is at most 370,727 in magnitude, so it fits 20
+bits signed.
 
 Integration
 ^^^^^^^^^^^
@@ -321,16 +337,74 @@ real and imaginary parts, Q1.15). The integrated sum after window cycle k is
    Re(w D) = w.re * D.re - w.im * D.im
    Im(w D) = w.re * D.im + w.im * D.re
 
-kept exactly at ``ACC_W`` bits per component, which cannot wrap at full scale
-over MAX_WINDOW cycles. The integrated IQ of a result is
+Each weighted product is below 2^35 in magnitude and is added exactly. S is
+kept at ``ACC_W = 36 + log2(MAX_WINDOW)`` bits per component, which cannot
+wrap at full scale over MAX_WINDOW cycles. The integrated IQ of a result is
 
 .. code-block:: text
 
-   IQ = rnd(S, ACC_W - 32)
+   IQ = rnd(S, log2(MAX_WINDOW) + 18)
 
-per component. Because the corrected samples are at most 8192 in magnitude
-and the NCO is limited to 32767, every component of ``D_k`` is at most
-2,147,418,112 in magnitude, and the integrated IQ always fits 32 bits.
+per component. One output LSB is 1/8 of an ADC LSB of constant input under a
+full-scale real weight over MAX_WINDOW cycles: a constant input of one ADC LSB
+on I, with F = 0, P = 0 and ``w = 32767`` over MAX_WINDOW cycles, reads
+8 LSB. Every component is below 2^17 in magnitude, so the 32-bit output
+never clips.
+
+Precision
+^^^^^^^^^
+
+The integrated IQ of every result that carries no OVERRANGE, SATURATED or
+TIMEBASE flag is within 2 LSB of the ideal result. The ideal result uses the
+same samples, calibration, phase words and weights, and computes in double
+precision: the correction without rounding, the exact sine and cosine of
+``2 pi phi / 2^32``, the mix and the weighted sum without rounding, and one
+round half up of ``S / (2^18 MAX_WINDOW)`` at the output, with S counted in
+units of 1/16 ADC LSB times the weight LSB.
+
+The bound below holds for every MAX_WINDOW, because the output scale grows
+with the window. An error of e ADC LSB in one component of every ``D_k``,
+under weights whose real and imaginary magnitudes add up to at most 2^16,
+moves the output by at most 4e LSB. The corrected sample is at most
+4096 sqrt(2) = 5793 ADC LSB in magnitude, and at most 8192 in
+``|I'| + |Q'|``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Per sample or value
+     - Output LSB
+   * - NCO table and first-order correction, scaled by k
+     - 2.36e-6 of the sample magnitude
+     - 4 x 4 x 5793 x 2.36e-6 = 0.22
+   * - NCO rounding (T, G and dt to 2^-21, and the final rounding to 2^-19)
+     - 1.65e-6 per component, times ``|I'| + |Q'|``
+     - 4 x 4 x 8192 x 1.65e-6 = 0.22
+   * - Corrected-sample rounding
+     - 1/32 ADC LSB per component, sqrt(2)/32 after the mix
+     - 4 x 4 x 0.0442 = 0.71
+   * - Lane-sum rounding of ``D_k``
+     - 1/32 ADC LSB per component
+     - 4 x 0.0313 = 0.13
+   * - Weighted product and accumulation
+     - exact
+     - 0
+   * - Total before the output rounding
+     -
+     - 1.27
+   * - Output rounding
+     - 
+     - 0.5
+
+The design's output is within 1.77 LSB of the unrounded ideal value, so it
+differs from the rounded ideal output by at most 2 LSB. The NCO rounding term
+adds, per component, half an LSB each for T and the rounding of the product,
+0.06 LSB for G and 0.39 LSB for dt, all at 2^-21, and half an LSB at 2^-19.
+The worst case of the first term needs a full-scale sample at the worst phase
+within a table bin, and the third needs rounding errors that align over all
+four lanes and every window cycle, so measured deviations are well below the
+bound.
 
 Early decision
 ^^^^^^^^^^^^^^
@@ -1345,8 +1419,9 @@ c + 12).
 Accuracy
 --------
 
-The design computes the arithmetic above exactly, so the integrated IQ equals
-the result of that arithmetic to the bit. The reference model computes the
-same arithmetic as the bit-true result, and separately an ideal result with
-exact sine and cosine and unrounded correction in double precision, against
-which the deviation of the integrated IQ is measured and reported.
+The design computes the arithmetic of the datapath exactly as written above,
+so its integrated IQ equals that arithmetic to the bit. The target is the
+bound under `Precision`_: every result without OVERRANGE, SATURATED or
+TIMEBASE is within 2 LSB of the ideal result. The reference model computes
+both the bit-true and the ideal result, and the testbench checks the bound
+against the ideal one.

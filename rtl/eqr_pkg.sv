@@ -35,15 +35,22 @@ package eqr_pkg;
 
   // Number formats
   parameter int ADC_W = 12;
-  parameter int CS_W = 14;
   parameter int COEF_W = 16;
-  parameter int NCO_W = 16;
+  parameter int CS_FRAC = 4;
+  parameter int CS_W = 17;
   parameter int PHASE_W = 32;
-  parameter int D_W = 32;
+  parameter int NCO_W = 20;
+  parameter int NCO_TABLE_W = 22;
+  parameter int NCO_SLOPE_W = 16;
+  parameter int NCO_DT_W = 15;
+  parameter int MIX_W = CS_W + NCO_W;
+  parameter int D_W = 20;
+  parameter int D_SHIFT = NCO_W - 1;
   parameter int W_W = 16;
-  parameter int ACC_W = 48 + $clog2(MAX_WINDOW);
+  parameter int PROD_W = 36;
+  parameter int ACC_W = PROD_W + KIDX_W;
   parameter int OUT_W = 32;
-  parameter int OUT_SHIFT = ACC_W - OUT_W;
+  parameter int OUT_SHIFT = KIDX_W + 18;
   parameter int Z_W = 18;
   parameter int UV_W = 20;
   parameter int S_W = 22;
