@@ -322,14 +322,16 @@ bits of an ADC LSB, for each tone:
 
    D_k = rnd(sum of the four mixed samples, 19)       per component
 
-Every component of ``D_k`` is at most 370,727 in magnitude, so it fits 20
+Every component of ``D_k`` is at most 370,728 in magnitude, so it fits 20
 bits signed.
 
 Integration
 ^^^^^^^^^^^
 
 Each tone has a kernel of MAX_WINDOW complex weights ``w_k`` (16-bit signed
-real and imaginary parts, Q1.15). The integrated sum after window cycle k is
+real and imaginary parts, Q1.15), one per window cycle. The default build
+holds 256, and a build with a shorter longest window holds fewer because its
+windows cannot use more. The integrated sum after window cycle k is
 
 .. code-block:: text
 
@@ -358,14 +360,16 @@ The integrated IQ of every result that carries no OVERRANGE, SATURATED or
 TIMEBASE flag is within 2 LSB of the ideal result. The ideal result uses the
 same samples, calibration, phase words and weights, and computes in double
 precision: the correction without rounding, the exact sine and cosine of
-``2 pi phi / 2^32``, the mix and the weighted sum without rounding, and one
+``2 pi phi / 2^32``, the mix and the weighted sum without rounding over the
+same window cycles as the result (up to the decision cycle of an early
+result), and one
 round half up of ``S / (2^18 MAX_WINDOW)`` at the output, with S counted in
 units of 1/16 ADC LSB times the weight LSB.
 
 The bound below holds for every MAX_WINDOW, because the output scale grows
-with the window. An error of e ADC LSB in one component of every ``D_k``,
-under weights whose real and imaginary magnitudes add up to at most 2^16,
-moves the output by at most 4e LSB. The corrected sample is at most
+with the window. An error of at most e ADC LSB in each component of every
+``D_k``, under weights whose real and imaginary magnitudes add up to at most
+2^16, moves the output by at most 4e LSB. The corrected sample is at most
 4096 sqrt(2) = 5793 ADC LSB in magnitude, and at most 8192 in
 ``|I'| + |Q'|``.
 
@@ -411,14 +415,21 @@ Early decision
 
 Each kernel entry also holds a low threshold ``lo_k`` and a high threshold
 ``hi_k``, 16-bit signed. With early decision enabled for the tone, at every
-window cycle k with ``k >= min_length - 1`` and ``k < L - 1``:
+window cycle k with ``k >= min_length - 1`` and ``k < length - 1``, where
+``length`` is the window's length in cycles:
 
 * ``Re(S_k) >= hi_k * 2^thr_shift`` decides state 1,
 * otherwise ``Re(S_k) <= lo_k * 2^thr_shift`` decides state 0.
 
+``thr_shift`` is 0 to 63 and both compares are exact for every shift. A
+shifted threshold beyond the range of S therefore never decides, or always
+decides, as its sign gives. The compares use the bit-true S_k above, and so
+does the reference model, because a compare is a hard edge that a result
+within 2 LSB of the ideal one can still fall on either side of.
+
 The tone then stops integrating for this window, and its result is the early
-result of cycle k. At ``k = L - 1`` the window ends and the result is the full
-result whatever the thresholds say. ``min_length`` below 1 acts as 1.
+result of cycle k. At ``k = length - 1`` the window ends and the result is the
+full result whatever the thresholds say. ``min_length`` below 1 acts as 1.
 
 Discrimination
 ^^^^^^^^^^^^^^
