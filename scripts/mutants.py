@@ -217,6 +217,96 @@ def draw(args):
     return 0
 
 
+def read_table():
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def line_present(row):
+    path = os.path.join(ROOT, row["file"])
+    if not os.path.exists(path):
+        return False
+    with open(path) as handle:
+        matches = [text for text in handle.read().split("\n") if text.strip() == row["old"]]
+    return len(matches) >= int(row["occurrence"])
+
+
+def prune(args):
+    # Drop rows whose line is gone from the RTL
+    rows = read_table()
+    kept = []
+    for row in rows:
+        if line_present(row):
+            kept.append(row)
+        else:
+            print(f"mutants: {row['id']} {row['file']}:{row['line']} line gone, row leaves the table")
+    write_table(kept)
+    print(f"mutants: table has {len(kept)} rows")
+    return 0
+
+
+def refill(args):
+    # Add rows up to the count, half control, taking the units with the fewest rows first
+    rows = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    control, data = collect()
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    for kind, candidates, target in (("control", control, args.count // 2),
+                                     ("data", data, args.count - args.count // 2)):
+        missing = target - sum(1 for row in rows if row["class"] == kind)
+        if missing <= 0:
+            continue
+        by_unit = {}
+        for entry in candidates:
+            name, number, unit = entry.split("\t")
+            by_unit.setdefault(unit, []).append(entry)
+        for unit in by_unit:
+            by_unit[unit] = shuf(by_unit[unit], len(by_unit[unit]), args.seed + unit)
+        print(f"mutants: drawing {missing} {kind} rows from {len(by_unit)} units")
+        while missing > 0 and any(by_unit.values()):
+            counts = {unit: sum(1 for row in rows if row["unit"] == unit) for unit in by_unit}
+            unit = min((unit for unit in by_unit if by_unit[unit]), key=lambda unit: (counts[unit], unit))
+            name, number, _ = by_unit[unit].pop(0).split("\t")
+            with open(os.path.join(ROOT, "rtl", name)) as handle:
+                lines = handle.read().splitlines()
+            text = lines[int(number) - 1]
+            if ("rtl/" + name, text.strip()) in taken:
+                continue
+            operator, pattern, replacement = candidate(text)
+            new = mutate(text, pattern, replacement)
+            if new is None:
+                continue
+            occurrence = sum(1 for earlier in lines[: int(number)] if earlier.strip() == text.strip())
+            rows.append({
+                "id": f"M{next_id:02d}",
+                "unit": unit,
+                "file": "rtl/" + name,
+                "line": number,
+                "class": kind,
+                "operator": operator,
+                "old": text.strip(),
+                "occurrence": str(occurrence),
+                "new": new.strip(),
+                "test": UNIT_TESTS[unit],
+                "ci": "no",
+            })
+            taken.add(("rtl/" + name, text.strip()))
+            print(f"mutants: M{next_id:02d} {unit} rtl/{name}:{number} {operator}")
+            next_id += 1
+            missing -= 1
+    write_table(rows)
+    print(f"mutants: table has {len(rows)} rows")
+    return 0
+
+
 def snapshot(jobs_root):
     # Take the committed tree, so that edits in progress never reach a mutant
     base = os.path.join(jobs_root, "base")
@@ -351,6 +441,10 @@ def main():
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--jobs", type=int, default=4)
+    sub.add_parser("prune")
+    refill_parser = sub.add_parser("refill")
+    refill_parser.add_argument("--count", type=int, default=30)
+    refill_parser.add_argument("--seed", default="eqr")
     equiv_parser = sub.add_parser("equiv")
     equiv_parser.add_argument("--id", required=True)
     equiv_parser.add_argument("--top", required=True)
@@ -361,6 +455,10 @@ def main():
         return draw(args)
     if args.command == "equiv":
         return equiv(args)
+    if args.command == "prune":
+        return prune(args)
+    if args.command == "refill":
+        return refill(args)
     return run(args)
 
 
