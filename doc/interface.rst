@@ -322,7 +322,7 @@ bits of an ADC LSB, for each tone:
 
    D_k = rnd(sum of the four mixed samples, 19)       per component
 
-Every component of ``D_k`` is at most 370,728 in magnitude, so it fits 20
+Every component of ``D_k`` is at most 370,729 in magnitude, so it fits 20
 bits signed.
 
 Integration
