@@ -4,6 +4,7 @@ NUM_TONES ?= 8
 MAX_WINDOW ?= 256
 NUM_PEERS ?= 7
 TB_SEED ?= 1
+TB_JOBS ?= 0
 SCENARIO ?=
 EXCLUDE ?=
 
@@ -42,7 +43,7 @@ TB_RTL := $(foreach list,$(wildcard $(TB_FILELISTS)),$(shell sed -e 's/\/\/.*//'
 
 VERILATOR ?= verilator
 TB_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-	--timescale 1ns/1ps --top-module eqr_tb --Mdir $(TB_DIR)/obj -o ../Veqr_tb --build-jobs 0 \
+	--timescale 1ns/1ps --top-module eqr_tb --Mdir $(TB_DIR)/obj -o ../Veqr_tb --build-jobs $(TB_JOBS) \
 	$(TB_DEFINES) -CFLAGS -O2 -LDFLAGS -lm
 
 .PHONY: tb-build tb-test tb-test-ends
