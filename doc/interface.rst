@@ -416,6 +416,16 @@ and its last sample is ``n0 + 4L - 1``. Window cycle k covers samples
 exact first sample, back to back at full rate when one starts right after the
 other.
 
+Every window takes one of the 4 entries of the window queue from the cycle
+after its MEASURE executes. A window whose first sample is on the ADC port in
+the cycle stamped F leaves the queue in cycle F + 1, whether it opens or
+retires as a COLLISION null window. A window that is already null when it
+reaches the head of the queue leaves in the first cycle in which it is at the
+head, and that is 3 cycles after its MEASURE at the earliest. An entry that
+leaves in cycle c can be taken by a MEASURE that executes in cycle c + 1. A
+MEASURE that finds all four entries taken in cycle c stalls, even when one of
+them leaves in c.
+
 Result flags
 ^^^^^^^^^^^^
 
@@ -746,6 +756,12 @@ a 16-entry queue sorted by time and leave on their own cycle. When the queue is
 full, TRIG and MEASURE stall. A stalled TRIG or MEASURE aborts LATE as soon as
 its time can no longer be met.
 
+A trigger leaves the queue in the cycle before its time, when it moves to the
+output register. Its entry is free for a TRIG or MEASURE that executes in the
+next cycle, the one stamped with the trigger's time. A TRIG or MEASURE that
+finds all 16 entries taken in the cycle in which a trigger leaves stalls for
+that cycle.
+
 MEASURE also stalls while the window queue is full, while fewer record credits
 than enabled tones are free, or while eight shots are armed whose records have
 not all entered the record FIFO. When it executes, it schedules the readout
@@ -760,9 +776,28 @@ credit returns two cycles after the sink accepts the last beat of its record,
 and can be used by a MEASURE in that cycle.
 
 The minimum offset of a TRIG from RTIME that can be met right after a WAIT and
-BRANCH is 3 cycles, when the WAIT has waited at least 4 cycles. A WAIT that
-completes sooner is followed no earlier than 5 cycles after it started (see
-`Execution timing`_), which a program must allow for.
+BRANCH is 3 cycles, when the WAIT completes 4 or more cycles after the cycle it
+started in. A program must allow more for a WAIT that completes sooner (see
+`Execution timing`_):
+
+.. list-table::
+   :header-rows: 1
+
+   * - WAIT completes, cycles after its start
+     - First cycle of the BRANCH successor
+     - Minimum TRIG offset from RTIME
+   * - 4 or more
+     - completion + 1
+     - 3
+   * - 1 to 3
+     - start + 5
+     - 7 - (completion - start)
+   * - 0, successor is the instruction after the BRANCH
+     - completion + 2
+     - 4
+   * - 0, successor elsewhere
+     - completion + 3
+     - 5
 
 Execution timing
 ^^^^^^^^^^^^^^^^
@@ -774,16 +809,26 @@ can be predicted:
   CTRL.START completes.
 * An instruction that does not stall or transfer control is followed by the
   next one in the next cycle.
-* After JUMP, a taken LOOP, or a BRANCH that does not directly follow a WAIT
-  and whose next instruction is not the one after it, the next instruction
-  executes 2 cycles later.
+* After JUMP, a taken LOOP, or a BRANCH that is not joined to a WAIT and whose
+  next instruction is not the one after it, the next instruction executes 2
+  cycles later.
 * A WAIT that is not followed by a BRANCH is followed in the cycle after it
   completes.
-* A BRANCH that directly follows a WAIT executes in the WAIT's completion
-  cycle, and its successor executes in the next cycle, but no earlier than 5
-  cycles after the WAIT started.
+* A BRANCH that directly follows a WAIT is joined to it when the WAIT
+  completes 1 or more cycles after the cycle it started in. The BRANCH then
+  executes in the WAIT's completion cycle, and its successor executes in the
+  next cycle, but no earlier than 5 cycles after the WAIT started.
+* A WAIT that completes in the cycle it started in is followed by its BRANCH
+  in the next cycle. That BRANCH is not joined to the WAIT. It uses BITS, LEAK
+  and FLAGACC as the WAIT left them, and its own timing is that of any other
+  BRANCH.
 * A stalled TRIG, MEASURE or WAITUNTIL executes in the first cycle in which it
   can, and the next instruction follows in the next cycle.
+
+The word after a WAIT arrives from the program memory in the WAIT's first
+cycle and is decoded only from a register, from the next cycle on. This is why
+a WAIT that completes in its first cycle cannot resolve its BRANCH in the same
+cycle.
 
 Result slots and WAIT on tones
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -877,7 +922,19 @@ An abort stops the program, records the cause and the program counter, raises
 the ABORT interrupt status bit and discards every queued trigger. A trigger
 already in the output register still leaves. Every armed window whose readout
 trigger is discarded becomes an ABORTED null window. A host stop (CTRL.STOP)
-does the same without a cause and raises STOPPED. The abort causes are:
+does the same without a cause and raises STOPPED.
+
+An abort raised by an instruction records that instruction's address. A
+TIMEBASE abort and a host stop record the address of the instruction in the
+execute stage in the cycle in which they take effect. That instruction still
+executes in that cycle (a SEND is sent, a SET writes its register), unless it
+stalls or aborts itself. A WAIT stays in the execute stage until its successor
+enters it, so a jump that arrives while a joined WAIT and BRANCH wait for their
+successor records the WAIT's address. When the execute stage is empty, before
+the first instruction after START or in the middle of a transfer of control
+that takes 2 cycles, the address of the next instruction is recorded.
+
+The abort causes are:
 
 .. list-table::
    :header-rows: 1
@@ -1324,6 +1381,17 @@ Requests that meet
    * - A timebase jump and a MEASURE
      - The MEASURE is discarded by the abort; its window becomes a TIMEBASE
        null window.
+   * - A TIMEBASE abort and an instruction that executes
+     - The instruction executes first, then the abort takes effect and records
+       the instruction's address (see `Abort and stop`_).
+   * - A TIMEBASE abort and an instruction that aborts
+     - The instruction's abort wins, and its cause and address are recorded.
+   * - A trigger leaving a full trigger queue and a TRIG or MEASURE
+     - The TRIG or MEASURE stalls for that cycle. It can take the entry in the
+       next cycle.
+   * - A window leaving a full window queue and a MEASURE
+     - The MEASURE stalls for that cycle. It can take the entry in the next
+       cycle.
    * - An error counter increment and its clear
      - The clear wins.
    * - Two error events of one counter
@@ -1339,8 +1407,10 @@ is on the ADC port to the cycle in which the dependent trigger is on the
 trigger port. For a WAIT on the window's tones, then a BRANCH, then a TRIG at
 RTIME + 3, it is 15 cycles, within the limit of 16. The result of the window
 cycle whose last sample is on the port in cycle c reaches the result slots in
-cycle c + 12, where a waiting WAIT completes (RTIME is the timestamp of cycle
-c + 12).
+cycle c + 12. A WAIT that started 4 or more cycles earlier completes in that
+cycle, RTIME is the timestamp of cycle c + 12, and the joined BRANCH resolves
+in the same cycle. Its successor, the TRIG, executes in cycle c + 13, and the
+trigger is on the port in cycle c + 15.
 
 Accuracy
 --------
