@@ -13,8 +13,7 @@ module eqr_seq_wait
     input logic core_wait_start_i,
     input logic core_wait_leave_i,
 
-    // Program word, instruction register and prefetch buffer
-    input logic [INSTR_W-1:0] fetch_wait_rdata_i,
+    // Instruction register and prefetch buffer
     input logic               fetch_wait_ir_valid_i,
     input logic [INSTR_W-1:0] fetch_wait_ir_i,
     input logic [   PC_W-1:0] fetch_wait_ir_pc_i,
@@ -118,7 +117,6 @@ module eqr_seq_wait
   logic wait_error;
   logic [REG_W-1:0] wait_shot;
   logic [2**PEER_W-1:0] peers_usable;
-  logic [INSTR_W-1:0] follow_word;
   logic tones_complete;
   logic [MAX_TONES-1:0] wait_bits;
   logic [MAX_TONES-1:0] wait_leak;
@@ -176,11 +174,6 @@ module eqr_seq_wait
   assign wait_error = wait_instr.peer_mode ? !peers_usable[wait_instr.peer]
       : (|(wait_instr.tones & ~TONES_PRESENT));
 
-  // Word after the WAIT
-  // In the WAIT's first cycle the following word is only on the RAM output, so a BRANCH
-  // resolved in that cycle reads it there. The rest of that path is a few gates.
-  assign follow_word = wait_first ? fetch_wait_rdata_i : fetch_wait_branch_i;
-
   // Results of a completing WAIT
   assign tones_complete = &(results_wait_ready_i | ~wait_instr.tones);
 
@@ -201,10 +194,12 @@ module eqr_seq_wait
   end
 
   // Resolve the BRANCH against the results
+  // Decode the word after the WAIT only from the prefetch register, never from the RAM output,
+  // because the RAM's clock-to-output leaves no time for decode, abort and trigger queue.
   eqr_seq_branch #(
       .COUNTER_W(COUNTER_W)
   ) u_follow (
-      .core_branch_word_i        (follow_word),
+      .core_branch_word_i        (fetch_wait_branch_i),
       .core_branch_bits_i        (wait_bits),
       .core_branch_leak_i        (wait_leak),
       .core_branch_flagacc_i     (wait_flagacc),
@@ -252,7 +247,7 @@ module eqr_seq_wait
       wait_hold = 1'b1;
 
       // Prefetch the BRANCH and its successors
-      if (wait_elapsed == '0) begin
+      if (wait_first) begin
         load_prefetch_branch = 1'b1;
         read_en              = 1'b1;
       end else if (follow_is_branch) begin
@@ -284,7 +279,13 @@ module eqr_seq_wait
         peer_active = wait_instr.peer_mode;
         if (wait_instr.peer_mode ? peer_wait_complete_i : tones_complete) begin
           wait_complete = 1'b1;
-          if (follow_is_branch) begin
+
+          // In its first cycle the next word is not yet in the prefetch register, so it goes to
+          // the instruction register undecoded. A BRANCH there runs alone in the next cycle.
+          if (wait_first) begin
+            ir_ram    = 1'b1;
+            wait_hold = 1'b0;
+          end else if (follow_is_branch) begin
             branch_clear  = 1'b1;
             counter_write = 1'b1;
             if (follow_aborts) begin
@@ -300,9 +301,6 @@ module eqr_seq_wait
             end else begin
               set_done = 1'b1;
             end
-          end else if (wait_elapsed == '0) begin
-            ir_ram    = 1'b1;
-            wait_hold = 1'b0;
           end else begin
             ir_follow = 1'b1;
             wait_hold = 1'b0;

@@ -242,7 +242,6 @@ module eqr_sequencer
       .core_wait_running_i      (running),
       .core_wait_start_i        (start),
       .core_wait_leave_i        (leave),
-      .fetch_wait_rdata_i       (fetch_core_rdata),
       .fetch_wait_ir_valid_i    (fetch_core_ir_valid),
       .fetch_wait_ir_i          (fetch_core_ir),
       .fetch_wait_ir_pc_i       (fetch_core_ir_pc),

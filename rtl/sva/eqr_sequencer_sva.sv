@@ -25,6 +25,14 @@ module eqr_sequencer_sva
     input logic                         trig_valid,
     input logic                         seq_acq_flush_o,
     input logic        [PEER_PORTS-1:0] seq_link_pop_o,
+    input logic                         ram_read,
+    input logic        [      PC_W-1:0] ram_addr,
+    input logic                         load_branch,
+    input logic                         wait_branch_clear,
+    input logic                         wait_abort,
+    input abort_e                       wait_cause,
+    input logic                         wait_set_done,
+    input logic                         ir_ram,
     input logic                         seq_host_irq_abort_o,
     input logic                         seq_host_irq_halt_o,
     input logic                         seq_host_irq_stopped_o,
@@ -162,6 +170,53 @@ module eqr_sequencer_sva
   wait_timed_out :
   cover property (@(posedge clk) disable iff (!checks_on_q) timeout_due);
 
+  // Word after a WAIT decoded only from the prefetch register
+  localparam logic [4:0] OPCODE_BRANCH = 5'd4;
+
+  logic            last_read_valid_q;
+  logic [PC_W-1:0] last_read_addr_q;
+  logic            branch_word_q;
+  logic            wait_resolves_branch;
+
+  // Track the address whose word is on the RAM output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_read_valid_q <= 1'b0;
+      last_read_addr_q  <= '0;
+    end else if (ram_read) begin
+      last_read_valid_q <= 1'b1;
+      last_read_addr_q  <= ram_addr;
+    end
+  end
+
+  // Mark a WAIT whose prefetch register was loaded in an earlier cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      branch_word_q <= 1'b0;
+    end else begin
+      branch_word_q <= in_wait && ir_hold && !leave && (branch_word_q || load_branch);
+    end
+  end
+
+  assign wait_resolves_branch = wait_branch_clear || wait_set_done || buffer_load
+      || (wait_abort && (wait_cause == ABORT_FLAGGED));
+
+  prefetch_takes_next_word :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    load_branch |-> in_wait && last_read_valid_q && (last_read_addr_q == ir_pc + PC_W'(1)));
+
+  joined_branch_from_register :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    wait_resolves_branch |-> branch_word_q);
+
+  first_cycle_completion_undecoded :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    wait_complete && !branch_word_q |-> ir_ram && !wait_resolves_branch);
+
+  first_cycle_completion_then_branch :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+    wait_complete && !branch_word_q ##1 ir_valid && (ir[63:59] == OPCODE_BRANCH));
+
   localparam int SLOT_W = $clog2(SLOTS);
 
   // Result slots against a reference model
@@ -266,6 +321,14 @@ bind eqr_sequencer eqr_sequencer_sva u_sequencer_sva (
     .trig_valid(trig_o.valid),
     .seq_acq_flush_o(seq_acq_flush_o),
     .seq_link_pop_o(seq_link_pop_o),
+    .ram_read(u_fetch.ram_en && !u_fetch.ram_we),
+    .ram_addr(u_fetch.ram_addr),
+    .load_branch(wait_fetch_load_branch),
+    .wait_branch_clear(wait_exec_branch_clear),
+    .wait_abort(wait_exec_abort),
+    .wait_cause(wait_exec_cause),
+    .wait_set_done(u_wait.set_done),
+    .ir_ram(exec_fetch_ir_ram),
     .seq_host_irq_abort_o(seq_host_irq_abort_o),
     .seq_host_irq_halt_o(seq_host_irq_halt_o),
     .seq_host_irq_stopped_o(seq_host_irq_stopped_o),
