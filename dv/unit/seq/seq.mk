@@ -4,6 +4,7 @@ NUM_TONES ?= 8
 MAX_WINDOW ?= 256
 NUM_PEERS ?= 7
 SEQ_SEED ?= 1
+SEQ_JOBS ?= 2
 
 SEQ_DIR := dv/unit/seq
 SEQ_BUILD := build/seq_unit/t$(NUM_TONES)_w$(MAX_WINDOW)_p$(NUM_PEERS)
@@ -30,7 +31,7 @@ $(SEQ_LIB): $(SEQ_DIR)/seq_encode.c sw/eqr_regs.h
 # Submodules and RAM wrappers are found in rtl/ by module name
 $(SEQ_BIN): $(SEQ_DEPS) $(SEQ_TB) $(SEQ_LIB)
 	@echo "seq-test: building NUM_TONES=$(NUM_TONES) MAX_WINDOW=$(MAX_WINDOW) NUM_PEERS=$(NUM_PEERS)"
-	verilator --binary -j 0 --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+	verilator --binary -j $(SEQ_JOBS) --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
 	  --x-assign unique --x-initial unique -O2 --timescale 1ns/1ps --top-module tb_seq -y rtl \
 	  -I$(SEQ_DIR) $(SEQ_DEFINES) --Mdir $(SEQ_BUILD)/obj -o ../Vtb_seq \
 	  $(SEQ_RTL) $(SEQ_SVA) $(SEQ_DIR)/tb_seq.sv $(SEQ_DIR)/seq_errors.cpp $(abspath $(SEQ_LIB)) \

@@ -227,9 +227,9 @@ module tb_seq;
   } null_drive_t;
 
   typedef struct {
-    int      state;
-    int      flags;
-    int      delay;
+    int state;
+    int flags;
+    int delay;
   } shot_answer_t;
 
   typedef enum int {
@@ -241,61 +241,61 @@ module tb_seq;
   } outcome_e;
 
   // Test bookkeeping
-  string test_name;
-  int    test_errors;
-  int    assertion_base;
-  int    tests_passed;
-  int    tests_failed;
-  longint unsigned program_words[int];
+  string           test_name;
+  int              test_errors;
+  int              assertion_base;
+  int              tests_passed;
+  int              tests_failed;
+  longint unsigned program_words     [int];
 
   // Expectations
-  trig_event_t expected_trigs[$];
-  send_event_t expected_sends[$];
-  bit          check_sends;
+  trig_event_t     expected_trigs    [         $];
+  send_event_t     expected_sends    [         $];
+  bit              check_sends;
 
   // Observations
-  trig_event_t  trig_log[$];
-  win_event_t   win_log[$];
-  armed_event_t armed_log[$];
-  send_event_t  send_log[$];
-  longint       flush_log[$];
-  longint       trig_left_log[$];
-  int           trig_left_shots[$];
-  int           irq_halt_count;
-  int           irq_abort_count;
-  int           irq_soft_count;
-  int           irq_stopped_count;
-  int           last_irq_code;
-  int           late_count;
-  int           order_count;
-  int           aborted_count;
-  int           pop_count[PEER_PORTS];
-  int           readout_shot[longint];
+  trig_event_t     trig_log          [         $];
+  win_event_t      win_log           [         $];
+  armed_event_t    armed_log         [         $];
+  send_event_t     send_log          [         $];
+  longint          flush_log         [         $];
+  longint          trig_left_log     [         $];
+  int              trig_left_shots   [         $];
+  int              irq_halt_count;
+  int              irq_abort_count;
+  int              irq_soft_count;
+  int              irq_stopped_count;
+  int              last_irq_code;
+  int              late_count;
+  int              order_count;
+  int              aborted_count;
+  int              pop_count         [PEER_PORTS];
+  int              readout_shot      [longint];
 
   // Stimulus queues
-  peer_frame_t   peer_queue[PEER_PORTS][$];
-  result_drive_t result_plan[$];
-  null_drive_t   null_plan[$];
-  longint        record_done_plan[$];
-  longint        shot_done_plan[$];
-  bit            shot_done_auto;
-  int            shot_done_delay;
-  longint        jump_to;
-  bit            jump_pending;
+  peer_frame_t     peer_queue        [PEER_PORTS] [$];
+  result_drive_t   result_plan       [         $];
+  null_drive_t     null_plan         [         $];
+  longint          record_done_plan  [         $];
+  longint          shot_done_plan    [         $];
+  bit              shot_done_auto;
+  int              shot_done_delay;
+  longint          jump_to;
+  bit              jump_pending;
 
   // Scripted answers to armed shots
-  bit            script_active;
-  shot_answer_t  script[$];
-  int            script_policy;
-  int            script_limit;
-  int            script_counter;
-  int            armed_answered;
-  bit            script_finished;
-  outcome_e      script_last;
-  longint        script_end_ts;
+  bit              script_active;
+  shot_answer_t    script            [         $];
+  int              script_policy;
+  int              script_limit;
+  int              script_counter;
+  int              armed_answered;
+  bit              script_finished;
+  outcome_e        script_last;
+  longint          script_end_ts;
 
   // Random source
-  int unsigned   rng_state;
+  int unsigned     rng_state;
 
   function automatic int unsigned rand32();
     rng_state ^= rng_state << 13;
@@ -319,10 +319,9 @@ module tb_seq;
   endfunction
 
   // Branch reference from the specification's BRANCH rules
-  function automatic outcome_e branch_ref(input int bits, input int leak, input bit flagacc,
-                                          input int value, input int mask, input bit parity,
-                                          input bit use_leak, input int limit, input int policy,
-                                          inout int counter);
+  function automatic outcome_e branch_ref(
+      input int bits, input int leak, input bit flagacc, input int value, input int mask,
+      input bit parity, input bit use_leak, input int limit, input int policy, inout int counter);
     int source;
     int masked;
     bit taken;
@@ -340,6 +339,14 @@ module tb_seq;
     else taken = masked == (value & mask);
     counter = 0;
     return taken ? OUT_TAKEN : OUT_FALL;
+  endfunction
+
+  // First cycle of the instruction after a WAIT and its BRANCH, from the execution timing rules.
+  // A WAIT done in its start cycle runs its BRANCH alone in the next cycle.
+  function automatic longint successor_cycle(input longint start, input longint done,
+                                             input bit jumps);
+    if (done == start) return done + (jumps ? 3 : 2);
+    return (done + 1 > start + 5) ? done + 1 : start + 5;
   endfunction
 
   function automatic bit is_flagged(int flags);
@@ -452,15 +459,22 @@ module tb_seq;
         end
       end
       if (!found) begin
-        fail($sformatf("unexpected trigger channel %0d waveform %0d offset %0d", seen.channel,
-                       seen.waveform, seen.offset));
+        fail($sformatf(
+             "unexpected trigger channel %0d waveform %0d offset %0d",
+             seen.channel,
+             seen.waveform,
+             seen.offset
+             ));
       end
     end
     for (int i = expected_trigs.size() - 1; i >= 0; i--) begin
       if (expected_trigs[i].ts <= now) begin
-        fail($sformatf("missing trigger channel %0d waveform %0d for ts %0d",
-                       expected_trigs[i].channel, expected_trigs[i].waveform,
-                       expected_trigs[i].ts));
+        fail($sformatf(
+             "missing trigger channel %0d waveform %0d for ts %0d",
+             expected_trigs[i].channel,
+             expected_trigs[i].waveform,
+             expected_trigs[i].ts
+             ));
         expected_trigs.delete(i);
       end
     end
@@ -483,14 +497,14 @@ module tb_seq;
     // Window pushes and armed shots
     if (win_valid && win_ready) begin
       win_event_t entry;
-      entry.ts = now;
+      entry.ts   = now;
       entry.desc = win_desc;
       win_log.push_back(entry);
       readout_shot[longint'(win_desc.time_ts)] = int'(win_desc.tag.shot);
     end
     if (armed.valid) begin
       armed_event_t entry;
-      entry.ts = now;
+      entry.ts  = now;
       entry.tag = armed.tag;
       armed_log.push_back(entry);
     end
@@ -519,8 +533,12 @@ module tb_seq;
     end
     for (int i = expected_sends.size() - 1; i >= 0; i--) begin
       if (expected_sends[i].ts <= now) begin
-        fail($sformatf("missing send state %0d flagged %0d for ts %0d", expected_sends[i].state,
-                       expected_sends[i].flagged, expected_sends[i].ts));
+        fail($sformatf(
+             "missing send state %0d flagged %0d for ts %0d",
+             expected_sends[i].state,
+             expected_sends[i].flagged,
+             expected_sends[i].ts
+             ));
         expected_sends.delete(i);
       end
     end
@@ -627,8 +645,20 @@ module tb_seq;
     answer = script.pop_front();
     result_ts = shot.ts + answer.delay;
     plan_result(result_ts, 0, int'(shot.tag.shot), answer.state, answer.flags);
-    outcome = branch_ref(answer.state == 1, answer.state == 2, is_flagged(answer.flags), 1, 1, 0,
-                         0, script_limit, script_policy, script_counter);
+    outcome = branch_ref(
+        answer.state == 1,
+        answer.state == 2,
+        is_flagged(
+            answer.flags
+        ),
+        1,
+        1,
+        0,
+        0,
+        script_limit,
+        script_policy,
+        script_counter
+    );
     script_last = outcome;
     case (outcome)
       OUT_TAKEN: begin
@@ -645,7 +675,7 @@ module tb_seq;
     endcase
     if (outcome == OUT_DEFAULT || outcome == OUT_ABORT) begin
       script_finished = 1'b1;
-      script_end_ts = result_ts;
+      script_end_ts   = result_ts;
     end
   endfunction
 
@@ -722,7 +752,7 @@ module tb_seq;
       step();
       host_prog.valid = 1'b1;
       host_prog.write = 1'b1;
-      host_prog.addr = PC_W'(address);
+      host_prog.addr  = PC_W'(address);
       host_prog.wdata = program_words[address];
     end
     step();
@@ -793,10 +823,11 @@ module tb_seq;
     run_cycles(4);
     check(irq_halt_count == 1, $sformatf("%0d halt interrupts, expected 1", irq_halt_count));
     check(irq_abort_count == 0, "abort interrupt on a clean run");
-    check(late_count == 0 && order_count == 0 && aborted_count == 0, "error counted on a clean run");
+    check(late_count == 0 && order_count == 0 && aborted_count == 0,
+          "error counted on a clean run");
   endtask
 
-`include "tb_seq_tests.svh"
+  `include "tb_seq_tests.svh"
 
   // Run the suite
   initial begin
@@ -810,8 +841,8 @@ module tb_seq;
     // Give the asynchronous reset a falling edge, because random start values may hold it low
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
-    $display("seq-test: NUM_TONES %0d MAX_WINDOW %0d NUM_PEERS %0d seed %0d", NUM_TONES, MAX_WINDOW,
-             NUM_PEERS, seed);
+    $display("seq-test: NUM_TONES %0d MAX_WINDOW %0d NUM_PEERS %0d seed %0d", NUM_TONES,
+             MAX_WINDOW, NUM_PEERS, seed);
     run_suite();
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) seq_exit(1);

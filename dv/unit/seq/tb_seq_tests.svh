@@ -316,8 +316,8 @@
       if (with_branch) begin
         counter = 0;
         outcome = branch_ref(state == 1, state == 2, is_flagged(flags), 1, 1, 0, 0, 0, 0, counter);
-        next_exec = (done + 1 > start + 5) ? done + 1 : start + 5;
         path_pc = (outcome == OUT_TAKEN) ? 8 : (outcome == OUT_FALL) ? 5 : 12;
+        next_exec = successor_cycle(start, done, path_pc != 5);
         channel = (outcome == OUT_TAKEN) ? 5 : (outcome == OUT_FALL) ? 4 : 6;
       end else begin
         next_exec = done + 1;
@@ -344,10 +344,20 @@
     wait_case("WAIT then BRANCH, result during the WAIT, TRIG at RTIME + 3", 100, 1, 10, 1, 0, 3, 1);
     wait_case("WAIT then BRANCH, fall-through at RTIME + 3", 100, 1, 9, 0, 0, 3, 1);
     wait_case("WAIT then BRANCH, result before the WAIT, TRIG at RTIME + 7", 100, 1, -5, 1, 0, 7, 1);
-    wait_case("WAIT then BRANCH, successor no earlier than start + 5", 100, 1, -5, 1, 0, 6, 1);
+    wait_case("WAIT then BRANCH, result at start + 1, successor at start + 5", 100, 1, 1, 1, 0, 6, 1);
+    wait_case("WAIT then BRANCH, result at start + 1 and RTIME + 5 is late", 100, 1, 1, 1, 0, 5, 1);
     wait_case("WAIT then BRANCH, result at start + 2 and RTIME + 5", 100, 1, 2, 1, 0, 5, 1);
     wait_case("WAIT then BRANCH, result at start + 2 and RTIME + 4 is late", 100, 1, 2, 0, 0, 4, 1);
     wait_case("WAIT result in its start cycle", 100, 1, 0, 1, 0, 7, 1);
+
+    // WAIT done in its start cycle, BRANCH alone in the next cycle
+    wait_case("WAIT done at start, taken BRANCH, TRIG at RTIME + 3 is late", 100, 1, -5, 1, 0, 3, 1);
+    wait_case("WAIT done at start, taken BRANCH, TRIG at RTIME + 4 is late", 100, 1, -5, 1, 0, 4, 1);
+    wait_case("WAIT done at start, taken BRANCH, TRIG at RTIME + 5", 100, 1, -5, 1, 0, 5, 1);
+    wait_case("WAIT done at start, fall-through, TRIG at RTIME + 3 is late", 100, 1, -5, 0, 0, 3, 1);
+    wait_case("WAIT done at start, fall-through, TRIG at RTIME + 4", 100, 1, -5, 0, 0, 4, 1);
+    wait_case("WAIT done at start, flagged, DEFAULT path at RTIME + 5", 100, 1, -5, 1, FLAG_GAP, 5, 1);
+    wait_case("result in the WAIT's start cycle, fall-through at RTIME + 4", 100, 1, 0, 0, 0, 4, 1);
     wait_case("WAIT without BRANCH, TRIG at RTIME + 3", 100, 1, 6, 1, 0, 3, 0);
     wait_case("WAIT without BRANCH, TRIG at RTIME + 2 is late", 100, 1, 6, 1, 0, 2, 0);
     wait_case("result and timeout in the same cycle, result wins", 20, 1, 20, 1, 0, 3, 1);
@@ -506,7 +516,7 @@
       if (tones == 3) plan_result(first + 11 + 2 * (3 - k), 1, k, states[k][1], 0);
     end
 
-    // Each WAIT completes in its start cycle; a fall-through runs both TRIGs
+    // Each WAIT completes in its start cycle, so its BRANCH runs alone; a fall-through runs both TRIGs
     start = first + 41;
     for (int k = 0; k < 4; k++) begin
       int bits;
@@ -518,11 +528,11 @@
                            0, 0, counter);
       if (outcome == OUT_TAKEN) begin
         expect_trig(start + 8, 3, 10 * k + 1, 0);
-        start = start + 6;
+        start = successor_cycle(start, start, 1) + 1;
       end else begin
         expect_trig(start + 7, 2, 10 * k, 0);
         expect_trig(start + 8, 3, 10 * k + 1, 0);
-        start = start + 7;
+        start = successor_cycle(start, start, 0) + 2;
       end
     end
     expect_halt(800);
@@ -1156,7 +1166,7 @@
     if (tones == 3) plan_result(first + 6, 1, 1, 1, 0);
     start = first + 41;
     expect_trig(start + 7, 6, 10, 0);
-    expect_trig(start + 6 + 7, 7, 14, 0);
+    expect_trig(successor_cycle(start, start, 1) + 1 + 7, 7, 14, 0);
     expect_halt(500);
     check(irq_soft_count == 0, "a WAIT timed out");
     end_test();
@@ -1201,6 +1211,160 @@
     end_test();
   endtask
 
+  // BRANCH after a WAIT done at start, to a target the prefetch buffer does not hold
+  task automatic test_far_target();
+    longint pulse;
+    longint first;
+    longint start;
+    longint next_exec;
+    begin_test("WAIT done at start, taken BRANCH to a target outside the buffer");
+    program_words[0] = seq_enc_setref(BASE_NOW, 0);
+    program_words[1] = seq_enc_measure(BASE_TREF, 1, 1, 0, 0, 0, 1, 32, 300);
+    program_words[2] = seq_enc_waituntil(10);
+    program_words[3] = seq_enc_wait_tones(0, 1, 20, 100);
+    program_words[4] = seq_enc_branch(1, 1, 0, 0, 0, 0, 0, 0, 12, 200);
+    program_words[5] = seq_enc_trig(BASE_RTIME, 4, 5, 0, 20);
+    program_words[6] = seq_enc_jump(30);
+    program_words[12] = seq_enc_trig(BASE_RTIME, 6, 12, 0, 20);
+    program_words[13] = seq_enc_jump(30);
+    program_words[20] = seq_enc_irq(8'h21);
+    program_words[21] = seq_enc_halt();
+    program_words[30] = seq_enc_waituntil(320);
+    program_words[31] = seq_enc_halt();
+    program_words[200] = seq_enc_setref(BASE_NOW, 0);
+    program_words[201] = seq_enc_trig(BASE_TREF, 7, 201, 2, 3);
+    program_words[202] = seq_enc_trig(BASE_RTIME, 8, 202, 1, 8);
+    program_words[203] = seq_enc_jump(30);
+    load_program();
+    start_program(0, pulse);
+    first = pulse + 2;
+    start = first + 11;
+    expect_trig(first + 300, 1, 1, 0);
+    plan_result(first + 4, 0, 0, 1, 0);
+
+    // The target's SETREF shows the cycle in which the successor executes
+    next_exec = successor_cycle(start, start, 1);
+    expect_trig(next_exec + 3, 7, 201, 2);
+    expect_trig(start + 8, 8, 202, 1);
+    expect_halt(400);
+    check(irq_soft_count == 0, "the WAIT timed out");
+    end_test();
+  endtask
+
+  // A trigger frees its queue entry in the cycle before its time
+  task automatic test_queue_release();
+    longint pulse;
+    longint first;
+    longint release_ts;
+    begin_test("full trigger queue frees an entry for the cycle of the leaving trigger");
+    program_words[0] = seq_enc_setref(BASE_NOW, 0);
+    for (int k = 0; k < TRIGQ_DEPTH; k++) program_words[1+k] = seq_enc_trig(BASE_TREF, 1, k, 0, 40 + 2 * k);
+    program_words[1+TRIGQ_DEPTH] = seq_enc_trig(BASE_TREF, 9, 99, 0, 200);
+    program_words[2+TRIGQ_DEPTH] = seq_enc_setref(BASE_NOW, 0);
+    program_words[3+TRIGQ_DEPTH] = seq_enc_trig(BASE_TREF, 10, 100, 0, 10);
+    program_words[4+TRIGQ_DEPTH] = seq_enc_waituntil(300);
+    program_words[5+TRIGQ_DEPTH] = seq_enc_halt();
+    load_program();
+    start_program(0, pulse);
+    first = pulse + 2;
+    for (int k = 0; k < TRIGQ_DEPTH; k++) expect_trig(first + 40 + 2 * k, 1, k, 0);
+    expect_trig(first + 200, 9, 99, 0);
+
+    // The stalled TRIG executes in the cycle stamped with the head's time, the SETREF one later
+    release_ts = first + 40;
+    expect_trig(release_ts + 1 + 10, 10, 100, 0);
+    expect_halt(600);
+    end_test();
+  endtask
+
+  // Address recorded by a TIMEBASE abort
+  task automatic timebase_pc_case(string name, bit with_result, int result_at, int jump_at, int pc);
+    longint pulse;
+    longint first;
+    longint start;
+    begin_test(name);
+    program_words[0] = seq_enc_setref(BASE_NOW, 0);
+    program_words[1] = seq_enc_measure(BASE_TREF, 1, 1, 0, 0, 0, 1, 32, 300);
+    program_words[2] = seq_enc_waituntil(10);
+    program_words[3] = seq_enc_wait_tones(0, 1, 20, 100);
+    program_words[4] = seq_enc_branch(1, 1, 0, 0, 0, 0, 0, 0, 12, 8);
+    program_words[5] = seq_enc_halt();
+    program_words[8] = seq_enc_send(1, 1, 1, 0);
+    program_words[9] = seq_enc_jump(40);
+    program_words[12] = seq_enc_halt();
+    program_words[20] = seq_enc_halt();
+    program_words[40] = seq_enc_waituntil(1000);
+    program_words[41] = seq_enc_halt();
+    load_program();
+    start_program(0, pulse);
+    first = pulse + 2;
+    start = first + 11;
+    if (with_result) plan_result(start + result_at, 0, 0, 1, 0);
+    run_until(start + jump_at);
+    tb_jump = 1'b1;
+    expect_abort(ABORT_TIMEBASE, pc, 0, 0);
+    end_test();
+  endtask
+
+  task automatic test_timebase_pc();
+    longint start;
+    timebase_pc_case("TIMEBASE abort in a joined WAIT and BRANCH waiting for the buffer", 1, 1, 3, 3);
+    timebase_pc_case("TIMEBASE abort in the WAIT's start cycle", 0, 0, 0, 3);
+
+    // Result one cycle before the WAIT: done at start, BRANCH alone at start + 1, taken to 8
+    begin_test("TIMEBASE abort with the lone BRANCH after a WAIT done at start");
+    program_words[0] = seq_enc_setref(BASE_NOW, 0);
+    program_words[1] = seq_enc_measure(BASE_TREF, 1, 1, 0, 0, 0, 1, 32, 300);
+    program_words[2] = seq_enc_waituntil(10);
+    program_words[3] = seq_enc_wait_tones(0, 1, 20, 100);
+    program_words[4] = seq_enc_branch(1, 1, 0, 0, 0, 0, 0, 0, 12, 8);
+    program_words[5] = seq_enc_halt();
+    program_words[8] = seq_enc_send(1, 1, 1, 0);
+    program_words[9] = seq_enc_waituntil(1000);
+    program_words[12] = seq_enc_halt();
+    program_words[20] = seq_enc_halt();
+    load_program();
+    start_program(0, start);
+    start = start + 2 + 11;
+    plan_result(start - 1, 0, 0, 1, 0);
+    run_until(start + 1);
+    tb_jump = 1'b1;
+    expect_abort(ABORT_TIMEBASE, 4, 0, 0);
+    end_test();
+
+    // The SEND at 8 executes in the abort cycle and is still sent
+    begin_test("TIMEBASE abort in the cycle of a SEND, which still goes out");
+    program_words[0] = seq_enc_setref(BASE_NOW, 0);
+    program_words[1] = seq_enc_waituntil(10);
+    program_words[2] = seq_enc_send(1, 2, 1, 0);
+    program_words[3] = seq_enc_waituntil(1000);
+    program_words[4] = seq_enc_halt();
+    load_program();
+    start_program(0, start);
+    start = start + 2 + 11;
+    expect_send(start + 1, 2, 1);
+    run_until(start);
+    tb_jump = 1'b1;
+    expect_abort(ABORT_TIMEBASE, 2, 0, 0);
+    end_test();
+
+    // JUMP at start, execute stage empty in the next cycle
+    begin_test("TIMEBASE abort with an empty execute stage after JUMP");
+    program_words[0] = seq_enc_setref(BASE_NOW, 0);
+    program_words[1] = seq_enc_waituntil(10);
+    program_words[2] = seq_enc_jump(40);
+    program_words[3] = seq_enc_halt();
+    program_words[40] = seq_enc_waituntil(1000);
+    program_words[41] = seq_enc_halt();
+    load_program();
+    start_program(0, start);
+    start = start + 2 + 11;
+    run_until(start + 1);
+    tb_jump = 1'b1;
+    expect_abort(ABORT_TIMEBASE, 40, 0, 0);
+    end_test();
+  endtask
+
   // Suite
   task automatic run_suite();
     test_program_memory();
@@ -1212,12 +1376,15 @@
     test_order_abort();
     test_full_queue_late();
     test_wait_timing();
+    test_far_target();
+    test_queue_release();
     test_conditional_ahead();
     test_slot_reuse();
     test_slots_in_flight();
     test_policies();
     test_stop();
     test_timebase();
+    test_timebase_pc();
     test_record_credits();
     test_shot_credits();
     test_window_ready();
