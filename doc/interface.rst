@@ -1015,9 +1015,17 @@ execute stage in the cycle in which they take effect. That instruction still
 executes in that cycle (a SEND is sent, a SET writes its register), unless it
 stalls or aborts itself. A WAIT stays in the execute stage until its successor
 enters it, so a jump that arrives while a joined WAIT and BRANCH wait for their
-successor records the WAIT's address. When the execute stage is empty, before
-the first instruction after START or in the middle of a transfer of control
-that takes 2 cycles, the address of the next instruction is recorded.
+successor records the WAIT's address. A WAIT that times out leaves the execute
+stage in the cycle after its timeout, so the cycle between the timeout and the
+first instruction of the timeout path is the middle of a transfer of control.
+When the execute stage is empty, before the first instruction after START or in
+the middle of a transfer of control that takes 2 cycles, the address of the
+next instruction is recorded (the timeout target in the case above).
+
+The program counts as running from the second cycle after the cycle in which
+the write of CTRL.START completes. A TIMEBASE abort that takes effect in the
+first cycle after that write finds no running program, so it aborts nothing
+and the program starts as usual on the new timebase.
 
 The abort causes are:
 
@@ -1469,6 +1477,9 @@ Requests that meet
    * - A TIMEBASE abort and an instruction that executes
      - The instruction executes first, then the abort takes effect and records
        the instruction's address (see `Abort and stop`_).
+   * - A TIMEBASE abort in the first cycle after the write of CTRL.START
+     - The program is not yet running. Nothing is aborted, and the program
+       starts as usual.
    * - A TIMEBASE abort and an instruction that aborts
      - The instruction's abort wins, and its cause and address are recorded.
    * - A trigger leaving a full trigger queue and a TRIG or MEASURE
