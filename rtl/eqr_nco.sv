@@ -27,33 +27,32 @@ module eqr_nco
   localparam int TS_HIGH_W = TS_MOD_W - TS_SPLIT;
   localparam int ADDR_W = 8;
   localparam int OFFSET_W = PHASE_W - 2 - ADDR_W;
-  localparam int ANGLE_W = OFFSET_W + 17;
-  localparam int ANGLE_SHIFT = 13;
-  localparam int ERROR_W = 25;
-  localparam int CORR_PROD_W = NCO_W + ERROR_W;
-  localparam int CORR_SHIFT = 32;
-  localparam int CORR_W = 9;
-  localparam int SUM_W = NCO_W + 1;
+  localparam int DT_SHIFT = 8;
+  localparam int SLOPE_SHIFT = 16;
+  localparam int FINAL_SHIFT = NCO_TABLE_W - NCO_W;
+  localparam int TOTAL_SHIFT = SLOPE_SHIFT + FINAL_SHIFT;
+  localparam int SLOPE_PROD_W = NCO_SLOPE_W + NCO_DT_W + 1;
+  localparam int SUM_W = NCO_TABLE_W + SLOPE_SHIFT + 1;
+  localparam int ROUNDED_W = NCO_W + 1;
 
-  // 2 pi in Q3.13, so that the angle error comes out in units of 2^-32 radian
-  localparam logic signed [ANGLE_W-1:0] TWO_PI = ANGLE_W'(51472);
-  localparam logic signed [ANGLE_W-1:0] ANGLE_HALF = ANGLE_W'(1 << (ANGLE_SHIFT - 1));
-  localparam logic signed [CORR_PROD_W-1:0] CORR_HALF = CORR_PROD_W'(64'd1 << (CORR_SHIFT - 1));
-  localparam logic signed [SUM_W-1:0] PEAK = SUM_W'(32767);
-  localparam logic signed [SUM_W-1:0] NEG_PEAK = -PEAK;
+  localparam logic signed [OFFSET_W:0] DT_HALF = (OFFSET_W + 1)'(1 << (DT_SHIFT - 1));
+  localparam logic signed [SUM_W-1:0] SLOPE_HALF = SUM_W'(1 << (SLOPE_SHIFT - 1));
+  localparam logic signed [SUM_W-1:0] FINAL_HALF = SUM_W'(1 << (TOTAL_SHIFT - 1));
+  localparam logic [NCO_W-1:0] PEAK = NCO_W'((1 << (NCO_W - 1)) - 1);
+  localparam logic signed [NCO_W:0] PEAK_ROUNDED = (NCO_W + 1)'(PEAK);
 
   typedef logic [PHASE_W-1:0] phase_t;
   typedef logic [NCO_W-1:0] nco_t;
-  typedef logic signed [ERROR_W-1:0] error_t;
-  typedef logic signed [CORR_W-1:0] corr_t;
+  typedef logic [NCO_TABLE_W-1:0] sine_t;
+  typedef logic [NCO_SLOPE_W-1:0] slope_t;
+  typedef logic signed [NCO_DT_W-1:0] dt_t;
+  typedef logic signed [ROUNDED_W-1:0] rounded_t;
 
-  // Limit to +-32767
-  function automatic nco_t limit(input logic signed [SUM_W-1:0] value);
+  // Limit to 2^19 - 1
+  function automatic nco_t limit(input rounded_t value);
     nco_t result;
-    if (value > PEAK) begin
-      result = PEAK[NCO_W-1:0];
-    end else if (value < NEG_PEAK) begin
-      result = NEG_PEAK[NCO_W-1:0];
+    if (value > PEAK_ROUNDED) begin
+      result = PEAK;
     end else begin
       result = value[NCO_W-1:0];
     end
@@ -106,123 +105,119 @@ module eqr_nco
     end
   end
 
-  // Look up table and angle error
+  // Look up tables and round the bin offset
   logic [LANES-1:0][1:0] nco_quadrant_s2;
-  nco_t [LANES-1:0] nco_sin_base_s2;
-  nco_t [LANES-1:0] nco_cos_base_s2;
-  error_t [LANES-1:0] nco_error_s2;
-  nco_t [LANES-1:0] sin_table;
-  nco_t [LANES-1:0] cos_table;
-  error_t [LANES-1:0] angle_error;
+  sine_t [LANES-1:0] nco_sin_base_s2;
+  sine_t [LANES-1:0] nco_cos_base_s2;
+  slope_t [LANES-1:0] nco_sin_slope_s2;
+  slope_t [LANES-1:0] nco_cos_slope_s2;
+  dt_t [LANES-1:0] nco_dt_s2;
+  sine_t [LANES-1:0] sin_table;
+  sine_t [LANES-1:0] cos_table;
+  slope_t [LANES-1:0] sin_table_slope;
+  slope_t [LANES-1:0] cos_table_slope;
+  dt_t [LANES-1:0] dt;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_table
     logic [ADDR_W-1:0] address;
-    logic signed [ANGLE_W-1:0] offset;
-    logic signed [ANGLE_W-1:0] angle;
+    logic signed [OFFSET_W:0] offset;
 
     assign address = nco_phase_s1[lane][PHASE_W-3-:ADDR_W];
 
+    // T[a] with G[a], and T[255-a] with G[255-a]
     eqr_nco_table u_sin_table (
         .nco_table_addr_i (address),
-        .table_nco_value_o(sin_table[lane])
+        .table_nco_sine_o (sin_table[lane]),
+        .table_nco_slope_o(cos_table_slope[lane])
     );
 
     eqr_nco_table u_cos_table (
         .nco_table_addr_i (~address),
-        .table_nco_value_o(cos_table[lane])
+        .table_nco_sine_o (cos_table[lane]),
+        .table_nco_slope_o(sin_table_slope[lane])
     );
 
     // Invert bit 21 to subtract 2^21, giving the signed offset from the bin centre
-    assign offset = ANGLE_W'($signed(
+    assign offset = (OFFSET_W + 1)'($signed(
         {~nco_phase_s1[lane][OFFSET_W-1], nco_phase_s1[lane][OFFSET_W-2:0]}
     ));
-    assign angle = offset * TWO_PI + ANGLE_HALF;
-    assign angle_error[lane] = ERROR_W'(angle >>> ANGLE_SHIFT);
+    assign dt[lane] = NCO_DT_W'((offset + DT_HALF) >>> DT_SHIFT);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nco_quadrant_s2 <= '0;
-      nco_sin_base_s2 <= '0;
-      nco_cos_base_s2 <= '0;
-      nco_error_s2    <= '0;
+      nco_quadrant_s2  <= '0;
+      nco_sin_base_s2  <= '0;
+      nco_cos_base_s2  <= '0;
+      nco_sin_slope_s2 <= '0;
+      nco_cos_slope_s2 <= '0;
+      nco_dt_s2        <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
         nco_quadrant_s2[lane] <= nco_phase_s1[lane][PHASE_W-1-:2];
       end
-      nco_sin_base_s2 <= sin_table;
-      nco_cos_base_s2 <= cos_table;
-      nco_error_s2    <= angle_error;
+      nco_sin_base_s2  <= sin_table;
+      nco_cos_base_s2  <= cos_table;
+      nco_sin_slope_s2 <= sin_table_slope;
+      nco_cos_slope_s2 <= cos_table_slope;
+      nco_dt_s2        <= dt;
     end
   end
 
-  // Form correction terms
+  // Correct to first order and round to the output
   logic [LANES-1:0][1:0] nco_quadrant_s3;
-  nco_t [LANES-1:0] nco_sin_base_s3;
-  nco_t [LANES-1:0] nco_cos_base_s3;
-  corr_t [LANES-1:0] nco_sin_corr_s3;
-  corr_t [LANES-1:0] nco_cos_corr_s3;
-  corr_t [LANES-1:0] sin_corr;
-  corr_t [LANES-1:0] cos_corr;
+  rounded_t [LANES-1:0] nco_sin_s3;
+  rounded_t [LANES-1:0] nco_cos_s3;
+  rounded_t [LANES-1:0] sin_rounded;
+  rounded_t [LANES-1:0] cos_rounded;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_correction
-    logic signed [CORR_PROD_W-1:0] sin_base;
-    logic signed [CORR_PROD_W-1:0] cos_base;
-    logic signed [CORR_PROD_W-1:0] error;
-    logic signed [CORR_PROD_W-1:0] sin_product;
-    logic signed [CORR_PROD_W-1:0] cos_product;
+    logic signed [SLOPE_PROD_W-1:0] sin_product;
+    logic signed [SLOPE_PROD_W-1:0] cos_product;
+    logic signed [SUM_W-1:0] sin_sum;
+    logic signed [SUM_W-1:0] cos_sum;
 
-    assign sin_base = CORR_PROD_W'($signed(nco_sin_base_s2[lane]));
-    assign cos_base = CORR_PROD_W'($signed(nco_cos_base_s2[lane]));
-    assign error = CORR_PROD_W'(nco_error_s2[lane]);
+    assign sin_product = $signed({1'b0, nco_sin_slope_s2[lane]}) * nco_dt_s2[lane];
+    assign cos_product = $signed({1'b0, nco_cos_slope_s2[lane]}) * nco_dt_s2[lane];
 
-    // Add the rounding constant inside the product tree to keep one carry chain
-    assign sin_product = cos_base * error + CORR_HALF;
-    assign cos_product = sin_base * error + CORR_HALF;
-    assign sin_corr[lane] = CORR_W'(sin_product >>> CORR_SHIFT);
-    assign cos_corr[lane] = CORR_W'(cos_product >>> CORR_SHIFT);
+    // Both roundings are folded into one sum so that the stage keeps one carry chain. The form
+    // equals rnd(T + rnd(G dt, 16), 2), and the subtracted product rounds with 2^15 - 1 so that
+    // it still rounds half up.
+    assign sin_sum = {1'b0, nco_sin_base_s2[lane], SLOPE_SHIFT'(0)} + SUM_W'(sin_product)
+        + SLOPE_HALF + FINAL_HALF;
+    assign cos_sum = {1'b0, nco_cos_base_s2[lane], SLOPE_SHIFT'(0)} - SUM_W'(cos_product)
+        + SLOPE_HALF - SUM_W'(1) + FINAL_HALF;
+
+    assign sin_rounded[lane] = ROUNDED_W'(sin_sum >>> TOTAL_SHIFT);
+    assign cos_rounded[lane] = ROUNDED_W'(cos_sum >>> TOTAL_SHIFT);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nco_quadrant_s3 <= '0;
-      nco_sin_base_s3 <= '0;
-      nco_cos_base_s3 <= '0;
-      nco_sin_corr_s3 <= '0;
-      nco_cos_corr_s3 <= '0;
+      nco_sin_s3      <= '0;
+      nco_cos_s3      <= '0;
     end else begin
       nco_quadrant_s3 <= nco_quadrant_s2;
-      nco_sin_base_s3 <= nco_sin_base_s2;
-      nco_cos_base_s3 <= nco_cos_base_s2;
-      nco_sin_corr_s3 <= sin_corr;
-      nco_cos_corr_s3 <= cos_corr;
+      nco_sin_s3      <= sin_rounded;
+      nco_cos_s3      <= cos_rounded;
     end
   end
 
-  // Correct, limit and map quadrant
+  // Limit and map quadrant
   nco_t [LANES-1:0] sin_value;
   nco_t [LANES-1:0] cos_value;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_quadrant
-    logic signed [SUM_W-1:0] sin_base;
-    logic signed [SUM_W-1:0] cos_base;
-    logic signed [SUM_W-1:0] sin_corr_wide;
-    logic signed [SUM_W-1:0] cos_corr_wide;
     nco_t sin_pos;
     nco_t sin_neg;
     nco_t cos_pos;
     nco_t cos_neg;
 
-    assign sin_base = SUM_W'($signed(nco_sin_base_s3[lane]));
-    assign cos_base = SUM_W'($signed(nco_cos_base_s3[lane]));
-    assign sin_corr_wide = SUM_W'(nco_sin_corr_s3[lane]);
-    assign cos_corr_wide = SUM_W'(nco_cos_corr_s3[lane]);
-
-    // Form both signs before the limit, which is symmetric
-    assign sin_pos = limit(sin_base + sin_corr_wide);
-    assign sin_neg = limit(-sin_base - sin_corr_wide);
-    assign cos_pos = limit(cos_base - cos_corr_wide);
-    assign cos_neg = limit(cos_corr_wide - cos_base);
+    assign sin_pos = limit(nco_sin_s3[lane]);
+    assign cos_pos = limit(nco_cos_s3[lane]);
+    assign sin_neg = -sin_pos;
+    assign cos_neg = -cos_pos;
 
     always_comb begin
       unique case (nco_quadrant_s3[lane])

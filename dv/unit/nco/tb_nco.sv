@@ -44,6 +44,9 @@ module tb_nco;
       $fatal(1, "tb_nco: cannot open %s or %s", stim_path, resp_path);
     end
 
+    // Record the output format ahead of the samples
+    $fdisplay(resp_file, "format %0d %0d", LANES, NCO_W);
+
     // Hold reset for a few cycles
     rst_n   = 1'b0;
     cfg_nco = '0;
