@@ -41,9 +41,9 @@ module eqr_acq_front
 );
 
   localparam int X_W = ADC_W + 1;
-  localparam int PROD_W = X_W + COEF_W;
-  localparam int SUM_W = PROD_W + 2;
-  localparam int ROUND_SHIFT = COEF_W - 2;
+  localparam int CORR_PROD_W = X_W + COEF_W;
+  localparam int SUM_W = CORR_PROD_W + 2;
+  localparam int ROUND_SHIFT = COEF_W - 2 - CS_FRAC;
   localparam int SHIFTED_W = SUM_W - ROUND_SHIFT;
   localparam logic signed [SHIFTED_W-1:0] CS_MAX = SHIFTED_W'((1 << (CS_W - 1)) - 1);
   localparam logic signed [SHIFTED_W-1:0] CS_MIN = -SHIFTED_W'(1 << (CS_W - 1));
@@ -60,49 +60,49 @@ module eqr_acq_front
   endfunction
 
   // Stage 1
-  logic                                   live_s1;
-  logic                                   adc_valid_s1;
-  logic        [    LANES-1:0][ADC_W-1:0] adc_i_s1;
-  logic        [    LANES-1:0][ADC_W-1:0] adc_q_s1;
-  logic        [    LANES-1:0]            adc_ovr_s1;
-  logic        [     TS_W-1:0]            ts_s1;
+  logic                                     live_s1;
+  logic                                     adc_valid_s1;
+  logic        [      LANES-1:0][ADC_W-1:0] adc_i_s1;
+  logic        [      LANES-1:0][ADC_W-1:0] adc_q_s1;
+  logic        [      LANES-1:0]            adc_ovr_s1;
+  logic        [       TS_W-1:0]            ts_s1;
   // verilator lint_off UNUSEDSIGNAL
   // Sync is registered with the other timebase inputs but not used, because a jump is found
   // from the timestamp alone.
-  logic                                   ts_sync_s1;
+  logic                                     ts_sync_s1;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [     TS_W-1:0]            ts_expect_q;
-  logic                                   ts_reference_q;
-  logic                                   tb_jump_s1;
-  acq_ctrl_t                              win_ctrl_s1;
-  cap_group_t                             win_cap_lo_s1;
-  cap_group_t                             win_cap_hi_s1;
-  logic                                   win_collision;
-  logic                                   win_busy;
+  logic        [       TS_W-1:0]            ts_expect_q;
+  logic                                     ts_reference_q;
+  logic                                     tb_jump_s1;
+  acq_ctrl_t                                win_ctrl_s1;
+  cap_group_t                               win_cap_lo_s1;
+  cap_group_t                               win_cap_hi_s1;
+  logic                                     win_collision;
+  logic                                     win_busy;
 
   // Stages 2 to 4
-  logic                                   live_s2;
-  logic                                   live_s3;
-  logic signed [      X_W-1:0]            corr_xi_s2      [LANES];
-  logic signed [      X_W-1:0]            corr_xq_s2      [LANES];
-  logic signed [   PROD_W-1:0]            corr_ii_s3      [LANES];
-  logic signed [   PROD_W-1:0]            corr_iq_s3      [LANES];
-  logic signed [   PROD_W-1:0]            corr_qi_s3      [LANES];
-  logic signed [   PROD_W-1:0]            corr_qq_s3      [LANES];
-  logic signed [SHIFTED_W-1:0]            corr_i_round    [LANES];
-  logic signed [SHIFTED_W-1:0]            corr_q_round    [LANES];
-  logic        [    LANES-1:0]            corr_clip;
-  acq_ctrl_t                              ctrl_s2;
-  acq_ctrl_t                              ctrl_s3;
-  acq_ctrl_t                              ctrl_s4;
-  cs_lanes_t                              lanes_s4;
-  cap_tap_t                               tap_s2;
-  cap_tap_t                               tap_s3;
-  cap_tap_t                               tap_s4;
+  logic                                     live_s2;
+  logic                                     live_s3;
+  logic signed [        X_W-1:0]            corr_xi_s2      [LANES];
+  logic signed [        X_W-1:0]            corr_xq_s2      [LANES];
+  logic signed [CORR_PROD_W-1:0]            corr_ii_s3      [LANES];
+  logic signed [CORR_PROD_W-1:0]            corr_iq_s3      [LANES];
+  logic signed [CORR_PROD_W-1:0]            corr_qi_s3      [LANES];
+  logic signed [CORR_PROD_W-1:0]            corr_qq_s3      [LANES];
+  logic signed [  SHIFTED_W-1:0]            corr_i_round    [LANES];
+  logic signed [  SHIFTED_W-1:0]            corr_q_round    [LANES];
+  logic        [      LANES-1:0]            corr_clip;
+  acq_ctrl_t                                ctrl_s2;
+  acq_ctrl_t                                ctrl_s3;
+  acq_ctrl_t                                ctrl_s4;
+  cs_lanes_t                                lanes_s4;
+  cap_tap_t                                 tap_s2;
+  cap_tap_t                                 tap_s3;
+  cap_tap_t                                 tap_s4;
 
   // Window error counts
-  logic                                   err_overrange_q;
-  logic                                   err_gap_q;
+  logic                                     err_overrange_q;
+  logic                                     err_gap_q;
 
   // Register the ports
   always_ff @(posedge clk or negedge rst_n) begin

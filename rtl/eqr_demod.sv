@@ -23,12 +23,20 @@ module eqr_demod
     output logic                    demod_busy_o
 );
 
-  localparam int PROD_W = CS_W + NCO_W;
+  // Four lanes of two products each, exact
+  localparam int SUM_W = MIX_W + 2;
 
-  typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [D_W-1:0] sum_t;
+  typedef logic signed [MIX_W-1:0] prod_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
 
   localparam sum_t SUM_ZERO = '0;
+  localparam sum_t SUM_HALF = SUM_W'(1 << (D_SHIFT - 1));
+
+  // Exact partial sum of the carried lanes
+  typedef struct packed {
+    sum_t re;
+    sum_t im;
+  } cplx_sum_t;
 
   // Lane products of one tone
   typedef struct packed {
@@ -45,7 +53,7 @@ module eqr_demod
 
   // Pass a product to the sum tree when its lane belongs to the group
   function automatic sum_t masked(input logic select, input prod_t value);
-    return select ? D_W'(value) : SUM_ZERO;
+    return select ? SUM_W'(value) : SUM_ZERO;
   endfunction
 
   // Register stage 5 control
@@ -106,7 +114,7 @@ module eqr_demod
     sum_t low_im;
     sum_t high_re;
     sum_t high_im;
-    cplx_d_t demod_carry_s6;
+    cplx_sum_t demod_carry_s6;
 
     eqr_nco u_nco (
         .clk               (clk),
@@ -156,11 +164,11 @@ module eqr_demod
       end
     end
 
-    // Mix and sum, re = I cos + Q sin and im = Q cos - I sin
-    assign low_re = demod_carry_s6.re
+    // Mix and sum, re = I cos + Q sin and im = Q cos - I sin, and add the rounding constant
+    assign low_re = demod_carry_s6.re + SUM_HALF
         + low_cos_re[0] + low_cos_re[1] + low_cos_re[2] + low_cos_re[3]
         + low_sin_re[0] + low_sin_re[1] + low_sin_re[2] + low_sin_re[3];
-    assign low_im = demod_carry_s6.im
+    assign low_im = demod_carry_s6.im + SUM_HALF
         + low_cos_im[0] + low_cos_im[1] + low_cos_im[2] + low_cos_im[3]
         - low_sin_im[0] - low_sin_im[1] - low_sin_im[2] - low_sin_im[3];
     assign high_re = high_cos_re[0] + high_cos_re[1] + high_cos_re[2] + high_cos_re[3]
@@ -172,8 +180,8 @@ module eqr_demod
       if (!rst_n) begin
         demod_data_s6[tone] <= '0;
       end else if (demod_ctrl_s5.meta.valid) begin
-        demod_data_s6[tone].re <= low_re;
-        demod_data_s6[tone].im <= low_im;
+        demod_data_s6[tone].re <= D_W'(low_re >>> D_SHIFT);
+        demod_data_s6[tone].im <= D_W'(low_im >>> D_SHIFT);
       end
     end
 

@@ -18,10 +18,11 @@ module eqr_acq_front_sva
     input null_cause_t            null_cause,
     input logic        [TS_W-1:0] ts_s1,
 
-    input logic     [LANES-1:0][ADC_W-1:0] adc_i_s1,
-    input logic     [LANES-1:0][ADC_W-1:0] adc_q_s1,
-    input logic     [LANES-1:0]            adc_ovr_s1,
-    input cap_tap_t                        tap_s4,
+    input cfg_front_t                        cfg_front,
+    input logic       [LANES-1:0][ADC_W-1:0] adc_i_s1,
+    input logic       [LANES-1:0][ADC_W-1:0] adc_q_s1,
+    input logic       [LANES-1:0]            adc_ovr_s1,
+    input cap_tap_t                          tap_s4,
 
     input logic       win_valid,
     input logic       win_ready,
@@ -42,17 +43,38 @@ module eqr_acq_front_sva
 
   localparam logic [2:0] DEPTH = 3'(unsigned'(WINQ_DEPTH));
 
-  logic             checking_q;
-  logic [      7:0] pushed_q;
-  logic [      7:0] left_q;
-  logic [      2:0] outstanding;
-  logic             adc_valid_s2;
-  logic             adc_valid_s3;
-  logic             adc_valid_s4;
+  logic       checking_q;
+  logic [7:0] pushed_q;
+  logic [7:0] left_q;
+  logic [2:0] outstanding;
+  logic       adc_valid_s2;
+  logic       adc_valid_s3;
+  logic       adc_valid_s4;
+
+  // Expected corrected samples at stage 4
+  localparam longint CS_PEAK = (longint'(1) << (CS_W - 1)) - 1;
+  localparam int CORR_SHIFT = COEF_W - 2 - CS_FRAC;
+
+  longint                            corr_expected_i       [LANES];
+  longint                            corr_expected_q       [LANES];
+  logic       [LANES-1:0]            corr_expected_clip;
+  logic       [LANES-1:0]            corr_sample_match;
+  logic                              corr_known_s2;
+  logic                              corr_known_s3;
+  logic                              corr_known_s4;
+  logic       [LANES-1:0][ADC_W-1:0] raw_i_s2;
+  logic       [LANES-1:0][ADC_W-1:0] raw_i_s3;
+  logic       [LANES-1:0][ADC_W-1:0] raw_i_s4;
+  logic       [LANES-1:0][ADC_W-1:0] raw_q_s2;
+  logic       [LANES-1:0][ADC_W-1:0] raw_q_s3;
+  logic       [LANES-1:0][ADC_W-1:0] raw_q_s4;
+  cfg_front_t                        cfg_s2;
+  cfg_front_t                        cfg_s3;
+  cfg_front_t                        cfg_s4;
 
   // Expected tap lanes
-  logic [LANES-1:0] tap_lo_lanes_expected;
-  logic [LANES-1:0] tap_hi_lanes_expected;
+  logic       [LANES-1:0]            tap_lo_lanes_expected;
+  logic       [LANES-1:0]            tap_hi_lanes_expected;
 
   // Check from the first cycle after reset, because rst_n may only drive asynchronous resets
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,6 +108,67 @@ module eqr_acq_front_sva
       adc_valid_s2 <= adc_valid_s1;
       adc_valid_s3 <= adc_valid_s2;
       adc_valid_s4 <= adc_valid_s3;
+    end
+  end
+
+  // Correct a raw sample
+  function automatic longint corrected(
+      input logic [ADC_W-1:0] raw_i, input logic [ADC_W-1:0] raw_q,
+      input logic signed [ADC_W-1:0] dc_i, input logic signed [ADC_W-1:0] dc_q,
+      input logic signed [COEF_W-1:0] m_i, input logic signed [COEF_W-1:0] m_q);
+    longint xi;
+    longint xq;
+    xi = longint'($signed(raw_i)) - longint'(dc_i);
+    xq = longint'($signed(raw_q)) - longint'(dc_q);
+    return (longint'(m_i) * xi + longint'(m_q) * xq + (longint'(1) << (CORR_SHIFT - 1))) >>> CORR_SHIFT;
+  endfunction
+
+  function automatic longint saturated(input longint value);
+    return (value > CS_PEAK) ? CS_PEAK : ((value < -CS_PEAK - 1) ? -CS_PEAK - 1 : value);
+  endfunction
+
+  // Delay raw samples and calibration to stage 4
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_known_s2 <= 1'b0;
+      corr_known_s3 <= 1'b0;
+      corr_known_s4 <= 1'b0;
+      raw_i_s2      <= '0;
+      raw_i_s3      <= '0;
+      raw_i_s4      <= '0;
+      raw_q_s2      <= '0;
+      raw_q_s3      <= '0;
+      raw_q_s4      <= '0;
+      cfg_s2        <= '0;
+      cfg_s3        <= '0;
+      cfg_s4        <= '0;
+    end else begin
+      corr_known_s2 <= live_s1 && adc_valid_s1;
+      corr_known_s3 <= corr_known_s2;
+      corr_known_s4 <= corr_known_s3;
+      raw_i_s2      <= adc_i_s1;
+      raw_i_s3      <= raw_i_s2;
+      raw_i_s4      <= raw_i_s3;
+      raw_q_s2      <= adc_q_s1;
+      raw_q_s3      <= raw_q_s2;
+      raw_q_s4      <= raw_q_s3;
+      cfg_s2        <= cfg_front;
+      cfg_s3        <= cfg_s2;
+      cfg_s4        <= cfg_s3;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      corr_expected_i[lane] = corrected(raw_i_s4[lane], raw_q_s4[lane], cfg_s4.dc_i, cfg_s4.dc_q,
+                                        cfg_s3.m00, cfg_s3.m01);
+      corr_expected_q[lane] = corrected(raw_i_s4[lane], raw_q_s4[lane], cfg_s4.dc_i, cfg_s4.dc_q,
+                                        cfg_s3.m10, cfg_s3.m11);
+      corr_expected_clip[lane] = saturated(corr_expected_i[lane]) != corr_expected_i[lane] ||
+          saturated(corr_expected_q[lane]) != corr_expected_q[lane];
+      corr_sample_match[lane] =
+          longint'($signed(lanes_s4.sample_i[lane])) == saturated(corr_expected_i[lane]) &&
+          longint'($signed(lanes_s4.sample_q[lane])) == saturated(corr_expected_q[lane]);
     end
   end
 
@@ -165,6 +248,18 @@ module eqr_acq_front_sva
 
   missing_samples_zero :
   assert property (@(posedge clk) disable iff (!checking_q) !adc_valid_s4 |-> (lanes_s4 == '0));
+
+  // IQ correction
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_corr_lane
+    corrected_sample :
+    assert property (@(posedge clk) disable iff (!checking_q) corr_known_s4 |-> corr_sample_match[lane]);
+
+    clip_marks_overrange :
+    assert property (@(posedge clk) disable iff (!checking_q)
+      (corr_known_s4 && corr_expected_clip[lane])
+        |-> (!ctrl_s4.lo_mask[lane] || ctrl_s4.lo_flags.overrange)
+        && (!ctrl_s4.hi_mask[lane] || ctrl_s4.hi_flags.overrange));
+  end
 
   // Capture tap follows the lane control
   assign tap_lo_lanes_expected = (tap_s4.lo.column == 2'd0) ? '1
@@ -275,6 +370,7 @@ bind eqr_acq_front eqr_acq_front_sva u_acq_front_sva (
     .rst_n        (rst_n),
     .live_s1      (live_s1),
     .adc_valid_s1 (adc_valid_s1),
+    .cfg_front    (cfg_front_i),
     .adc_i_s1     (adc_i_s1),
     .adc_q_s1     (adc_q_s1),
     .adc_ovr_s1   (adc_ovr_s1),

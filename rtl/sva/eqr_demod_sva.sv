@@ -18,7 +18,13 @@ module eqr_demod_sva
 
   localparam logic [LANES-1:0] ALL_LANES = '1;
   localparam sflags_t NO_FLAGS = '0;
-  localparam logic [NCO_W-1:0] MOST_NEGATIVE = {1'b1, (NCO_W - 1)'(0)};
+  localparam logic signed [NCO_W-1:0] NCO_PEAK = NCO_W'((1 << (NCO_W - 1)) - 1);
+  localparam logic signed [D_W-1:0] D_PEAK = D_W'(370727);
+
+  // A 20-bit value leaves +-524287 only at -524288
+  function automatic logic within_nco_peak(input logic [NCO_W-1:0] value);
+    return $signed(value) >= -NCO_PEAK;
+  endfunction
 
   logic [LANES-1:0] lo_mask;
   logic [LANES-1:0] hi_mask;
@@ -88,6 +94,11 @@ module eqr_demod_sva
   // Check tone outputs
   for (genvar tone = 0; tone < MAX_TONES; tone++) begin : g_tone
     if (tone < NUM_TONES) begin : g_active
+      d_within_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        demod_integ_data_s6_o[tone].re >= -D_PEAK && demod_integ_data_s6_o[tone].re <= D_PEAK
+        && demod_integ_data_s6_o[tone].im >= -D_PEAK && demod_integ_data_s6_o[tone].im <= D_PEAK);
+
       data_held_between_cycles :
       assert property (@(posedge clk) disable iff (!rst_n)
         !demod_integ_wcyc_s6_o.meta.valid |-> $stable(
@@ -95,10 +106,12 @@ module eqr_demod_sva
       ));
 
       for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-        nco_symmetric :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          nco_demod_cos_s4[tone][lane] != MOST_NEGATIVE
-          && nco_demod_sin_s4[tone][lane] != MOST_NEGATIVE);
+        nco_within_peak :
+        assert property (@(posedge clk) disable iff (!rst_n) within_nco_peak(
+            nco_demod_cos_s4[tone][lane]
+        ) && within_nco_peak(
+            nco_demod_sin_s4[tone][lane]
+        ));
       end
     end else begin : g_idle
       idle_tone_zero :
