@@ -23,7 +23,8 @@ module eqr_demod
     output logic                    demod_busy_o
 );
 
-  // Four lanes of two products each, exact
+  // Sum exactly. The eight products of a window cycle are each below 2^35 in magnitude, so their
+  // sum with the rounding constant fits two bits above one product.
   localparam int SUM_W = MIX_W + 2;
 
   typedef logic signed [MIX_W-1:0] prod_t;
