@@ -19,7 +19,7 @@ module eqr_demod_sva
   localparam logic [LANES-1:0] ALL_LANES = '1;
   localparam sflags_t NO_FLAGS = '0;
   localparam logic signed [NCO_W-1:0] NCO_PEAK = NCO_W'((1 << (NCO_W - 1)) - 1);
-  localparam logic signed [D_W-1:0] D_PEAK = D_W'(370728);
+  localparam logic signed [D_W-1:0] D_PEAK = D_W'(370729);
 
   // A 20-bit value leaves +-524287 only at -524288
   function automatic logic within_nco_peak(input logic [NCO_W-1:0] value);
