@@ -27,7 +27,6 @@ module eqr_disc_lane
   localparam int LEVELS = 3;
 
   localparam logic [SHIFT_W-1:0] SHIFT_LIMIT = ACC_W[SHIFT_W-1:0];
-  localparam logic signed [OUT_W-1:0] OUT_MAX = {1'b0, {(OUT_W - 1) {1'b1}}};
   localparam logic signed [X_W-1:0] Z_MAX = X_W'((1 <<< (Z_W - 1)) - 1);
   localparam logic signed [X_W-1:0] Z_MIN = -Z_MAX - X_W'(1);
   localparam logic signed [UV_W-1:0] UV_MAX = {1'b0, {(UV_W - 1) {1'b1}}};
@@ -71,8 +70,6 @@ module eqr_disc_lane
   logic valid_s9;
   carry_t carry_s8;
   carry_t carry_s9;
-  logic iq_re_clip_s8;
-  logic iq_im_clip_s8;
   centred_t centred_re_s8;
   centred_t centred_im_s8;
   logic signed [X_W-1:0] x_s9;
@@ -137,19 +134,31 @@ module eqr_disc_lane
     return result;
   endfunction
 
-  // Saturate to Z_W bits and subtract the centre in one carry chain
+  // Output rounding by the fixed OUT_SHIFT
+  function automatic logic signed [OUT_W-1:0] round_output(input logic signed [ACC_W-1:0] value);
+    logic signed [OUT_W-1:0] floor_value;
+    floor_value = OUT_W'($signed(value[ACC_W-1:OUT_SHIFT]));
+    return floor_value + $signed(OUT_W'(value[OUT_SHIFT-1]));
+  endfunction
+
+  // Saturate to Z_W bits and subtract the centre in one carry chain.
+  // A floor of Z_MIN - 1 that rounds up lands on Z_MIN, so it must not count as clipped.
   function automatic centred_t centre_point(input rounded_t point,
                                             input logic signed [Z_W-1:0] centre);
     logic fits;
+    logic low_ones;
     logic at_max;
+    logic below_min;
     centred_t result;
     fits = (&point.floor_value[ACC_W-1:Z_W-1]) || !(|point.floor_value[ACC_W-1:Z_W-1]);
-    at_max = fits && !point.floor_value[Z_W-1] && (&point.floor_value[Z_W-2:0]);
-    result.clipped = !fits || (at_max && point.round_up);
+    low_ones = !point.floor_value[Z_W-1] && (&point.floor_value[Z_W-2:0]);
+    at_max = fits && low_ones;
+    below_min = (&point.floor_value[ACC_W-1:Z_W]) && low_ones;
+    result.clipped = (!fits && !(below_min && point.round_up)) || (at_max && point.round_up);
     if (result.clipped) begin
       result.value = (point.floor_value[ACC_W-1] ? Z_MIN : Z_MAX) - X_W'(centre);
     end else begin
-      result.value = X_W'($signed(point.floor_value[Z_W-1:0])) + $signed(X_W'(point.round_up)) -
+      result.value = $signed(point.floor_value[X_W-1:0]) + $signed(X_W'(point.round_up)) -
           X_W'(centre);
     end
     return result;
@@ -177,7 +186,7 @@ module eqr_disc_lane
     return distance[S_W-1] ? below[MAG_W-1] : !above[MAG_W-1];
   endfunction
 
-  // Output rounding of the integrated IQ
+  // Carry the result identity
   assign sum_s8 = integ_lane_res_s8_i.sum;
   assign carry_s8.early = integ_lane_res_s8_i.early;
   assign carry_s8.early_state = integ_lane_res_s8_i.early_state;
@@ -185,20 +194,9 @@ module eqr_disc_lane
   assign carry_s8.shot = integ_lane_res_s8_i.shot;
   assign carry_s8.sflags = integ_lane_res_s8_i.sflags;
 
-  always_comb begin
-    logic signed [OUT_W-1:0] floor_re;
-    logic signed [OUT_W-1:0] floor_im;
-    logic round_re;
-    logic round_im;
-    floor_re = $signed(sum_s8.re[ACC_W-1:OUT_SHIFT]);
-    floor_im = $signed(sum_s8.im[ACC_W-1:OUT_SHIFT]);
-    round_re = sum_s8.re[OUT_SHIFT-1];
-    round_im = sum_s8.im[OUT_SHIFT-1];
-    iq_re_clip_s8 = (floor_re == OUT_MAX) && round_re;
-    iq_im_clip_s8 = (floor_im == OUT_MAX) && round_im;
-    carry_s8.iq.re = iq_re_clip_s8 ? OUT_MAX : floor_re + $signed(OUT_W'(round_re));
-    carry_s8.iq.im = iq_im_clip_s8 ? OUT_MAX : floor_im + $signed(OUT_W'(round_im));
-  end
+  // Round the integrated IQ, exact in OUT_W bits for any sum
+  assign carry_s8.iq.re = round_output(sum_s8.re);
+  assign carry_s8.iq.im = round_output(sum_s8.im);
 
   // Discriminator point, centred
   assign centred_re_s8 = centre_point(
@@ -227,7 +225,7 @@ module eqr_disc_lane
       carry_s9 <= carry_s8;
       x_s9     <= centred_re_s8.value;
       y_s9     <= centred_im_s8.value;
-      clip_s9  <= iq_re_clip_s8 || iq_im_clip_s8 || centred_re_s8.clipped || centred_im_s8.clipped;
+      clip_s9  <= centred_re_s8.clipped || centred_im_s8.clipped;
     end
   end
 

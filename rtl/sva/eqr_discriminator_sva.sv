@@ -12,6 +12,7 @@ module eqr_discriminator_sva
 );
 
   localparam int LATENCY = STAGE_RESULT - STAGE_INTEG;
+  localparam longint IQ_LIMIT = 1 << 17;
 
   logic checks_on_q;
   logic [MAX_TONES-1:0] input_valid;
@@ -85,6 +86,15 @@ module eqr_discriminator_sva
           (disc_result_s12_o[tone].confidence == 2'd3) && !disc_result_s12_o[tone].flags.guard
           && !disc_result_s12_o[tone].flags.outlier && !disc_result_s12_o[tone].flags.saturated
           && (disc_result_s12_o[tone].state inside {STATE_0, STATE_1}));
+
+      // Rounded IQ never needs the output clip
+      a_iq_in_range :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        disc_result_s12_o[tone].valid |->
+          (longint'(disc_result_s12_o[tone].iq.re) < IQ_LIMIT)
+          && (longint'(disc_result_s12_o[tone].iq.re) > -IQ_LIMIT)
+          && (longint'(disc_result_s12_o[tone].iq.im) < IQ_LIMIT)
+          && (longint'(disc_result_s12_o[tone].iq.im) > -IQ_LIMIT));
 
       a_none_is_guarded :
       assert property (@(posedge clk) disable iff (!checks_on_q)

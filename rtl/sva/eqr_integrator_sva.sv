@@ -9,11 +9,17 @@ module eqr_integrator_sva
     input logic                            host_integ_swap_i,
     input wcyc_meta_t                      acq_integ_meta_s4_i,
     input wcyc_t                           demod_integ_wcyc_s6_i,
+    input cplx_d_t    [MAX_TONES-1:0]      demod_integ_data_s6_i,
     input integ_res_t [MAX_TONES-1:0]      integ_disc_res_s8_o,
     input logic                            integ_busy_o,
     input logic       [NUM_TONES-1:0][1:0] ram_host_en,
     input logic       [NUM_TONES-1:0][1:0] ram_read_en
 );
+
+  // Largest D component, and largest weighted product component (2 x 32768 x 370727)
+  localparam longint D_LIMIT = 370727;
+  localparam longint PRODUCT_LIMIT = 2 * 32768 * D_LIMIT;
+  localparam longint WINDOW_CYCLES = longint'(MAX_WINDOW);
 
   logic                       checks_on_q;
   logic                       wcyc_valid_s7;
@@ -58,6 +64,21 @@ module eqr_integrator_sva
       end
     end
   end
+
+  function automatic longint magnitude(input logic signed [ACC_W-1:0] value);
+    return (value < 0) ? -longint'(value) : longint'(value);
+  endfunction
+
+  // Both components within the sum bound after the given number of window cycles
+  function automatic bit sum_within(input cplx_acc_t value, input longint cycles);
+    return (magnitude(value.re) <= cycles * PRODUCT_LIMIT) &&
+        (magnitude(value.im) <= cycles * PRODUCT_LIMIT);
+  endfunction
+
+  function automatic bit d_in_range(input cplx_d_t value);
+    return (longint'(value.re) <= D_LIMIT) && (longint'(value.re) >= -D_LIMIT)
+        && (longint'(value.im) <= D_LIMIT) && (longint'(value.im) >= -D_LIMIT);
+  endfunction
 
   // Host side
   a_host_in_range :
@@ -122,6 +143,27 @@ module eqr_integrator_sva
         integ_disc_res_s8_o[tone].valid |->
           (integ_disc_res_s8_o[tone].index == wcyc_meta_s8.index)
           && (integ_disc_res_s8_o[tone].shot == wcyc_meta_s8.tag.shot));
+
+      // Demodulated values within the limit the accumulator width rests on
+      a_d_in_range :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        demod_integ_wcyc_s6_i.meta.valid && demod_integ_wcyc_s6_i.meta.tag.tones[tone] |->
+          d_in_range(
+          demod_integ_data_s6_i[tone]
+      ));
+
+      // The sum output is the accumulator itself, valid or not
+      a_sum_bound :
+      assert property (@(posedge clk) disable iff (!checks_on_q) sum_within(
+          integ_disc_res_s8_o[tone].sum, WINDOW_CYCLES
+      ));
+
+      a_sum_bound_by_cycle :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        wcyc_valid_s8 && wcyc_meta_s8.tag.tones[tone] |->
+          sum_within(
+          integ_disc_res_s8_o[tone].sum, longint'(wcyc_meta_s8.index) + 1
+      ));
     end
   end
 
@@ -134,6 +176,7 @@ bind eqr_integrator eqr_integrator_sva u_integrator_sva (
     .host_integ_swap_i    (host_integ_swap_i),
     .acq_integ_meta_s4_i  (acq_integ_meta_s4_i),
     .demod_integ_wcyc_s6_i(demod_integ_wcyc_s6_i),
+    .demod_integ_data_s6_i(demod_integ_data_s6_i),
     .integ_disc_res_s8_o  (integ_disc_res_s8_o),
     .integ_busy_o         (integ_busy_o),
     .ram_host_en          (ram_host_en),

@@ -12,21 +12,19 @@ INTEG_LIB := $(INTEG_BUILD)/libinteg_ref.a
 INTEG_RTL := rtl/eqr_pkg.sv rtl/eqr_ram_1p.sv rtl/eqr_integ_lane.sv rtl/eqr_integrator.sv \
 	rtl/eqr_disc_lane.sv rtl/eqr_discriminator.sv
 INTEG_SVA := rtl/sva/eqr_integrator_sva.sv rtl/sva/eqr_discriminator_sva.sv
-INTEG_C := $(INTEG_DIR)/integ_ref.c dv/model/eqr_model_dsp.c
 INTEG_DEFINES := +define+EQR_NUM_TONES=$(NUM_TONES) +define+EQR_MAX_WINDOW=$(MAX_WINDOW) \
 	+define+EQR_NUM_PEERS=$(NUM_PEERS)
-INTEG_CFLAGS := -std=gnu11 -O2 -Wall -Wextra -Idv/model \
+INTEG_CFLAGS := -std=gnu11 -O2 -Wall -Wextra \
 	-DEQR_NUM_TONES=$(NUM_TONES) -DEQR_MAX_WINDOW=$(MAX_WINDOW) -DEQR_NUM_PEERS=$(NUM_PEERS)
 
 .PHONY: integ-build integ-test
 
-$(INTEG_LIB): $(INTEG_C) dv/model/eqr_model.h
+$(INTEG_LIB): $(INTEG_DIR)/integ_ref.c $(INTEG_DIR)/integ.mk
 	@mkdir -p $(INTEG_BUILD)/c
 	@echo "integ-test: compiling the reference"
 	gcc $(INTEG_CFLAGS) -c $(INTEG_DIR)/integ_ref.c -o $(INTEG_BUILD)/c/integ_ref.o
-	gcc $(INTEG_CFLAGS) -c dv/model/eqr_model_dsp.c -o $(INTEG_BUILD)/c/eqr_model_dsp.o
 	rm -f $@
-	ar rcs $@ $(INTEG_BUILD)/c/integ_ref.o $(INTEG_BUILD)/c/eqr_model_dsp.o
+	ar rcs $@ $(INTEG_BUILD)/c/integ_ref.o
 
 # Bound checkers and bench functions take whole buses and use part of them
 $(INTEG_BIN): $(INTEG_RTL) $(INTEG_SVA) $(INTEG_DIR)/tb_integ.sv $(INTEG_LIB) $(INTEG_DIR)/integ.mk

@@ -1,81 +1,86 @@
 /* Integrator unit reference arithmetic */
+#include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
 
-#include "eqr_model.h"
+#ifndef EQR_MAX_WINDOW
+#define EQR_MAX_WINDOW 256
+#endif
 
-#define REPORT_LIMIT 10
+#define TONES 8
+#define Z_BITS 18
+#define UV_BITS 20
 
-/* Discriminator calibration of one tone, as decoded fields */
-struct unit_disc {
+/* Result states and flag bits */
+#define STATE_0 0
+#define STATE_1 1
+#define STATE_LEAK 2
+#define STATE_NONE 3
+#define FLAG_SATURATED (1 << 3)
+#define FLAG_OUTLIER (1 << 4)
+#define FLAG_GUARD (1 << 5)
+
+/* Discriminator calibration of one tone */
+struct disc_cal {
   int shift;
   int64_t centre_i, centre_q;
   int64_t rot_re, rot_im;
   int64_t a[3], b[3], e[3];
   int64_t guard, conf_lo, conf_hi;
   uint64_t radius2;
-  struct disc_cal model;
 };
 
-static struct unit_disc unit_cal[8];
-static long disagreements;
+static struct disc_cal tone_cal[TONES];
 
-/* Spec rounding and clipping, exact for every shift up to 63 */
-static int64_t spec_rnd(int64_t x, int s) {
+static int log2_window(void) {
+  int bits = 0;
+  while ((1 << bits) < EQR_MAX_WINDOW) bits++;
+  return bits;
+}
+
+/* Round half up of x / 2^s, exact for every shift up to 63 */
+static int64_t rnd(int64_t x, int s) {
   if (s <= 0) return x;
   __int128 sum = (__int128)x + ((__int128)1 << (s - 1));
   return (int64_t)(sum >> s);
 }
 
-static int64_t spec_sat(int64_t x, int w) {
+static int64_t sat(int64_t x, int w) {
   int64_t hi = ((int64_t)1 << (w - 1)) - 1;
   int64_t lo = -((int64_t)1 << (w - 1));
   return x > hi ? hi : (x < lo ? lo : x);
 }
 
-static void disagree(const char *what, long long a, long long b) {
-  disagreements++;
-  if (disagreements <= REPORT_LIMIT)
-    printf("integ_ref: model and unit reference disagree on %s: model %lld, unit %lld\n", what, a, b);
-}
+static int64_t magnitude(int64_t x) { return x < 0 ? -x : x; }
 
-int integ_ref_acc_w(void) { return eqr_acc_w(); }
+static int64_t smaller(int64_t a, int64_t b) { return a < b ? a : b; }
 
-long long integ_ref_disagreements(void) { return disagreements; }
+/* Accumulator width and output shift as the interface gives them */
+int integ_ref_acc_w(void) { return 36 + log2_window(); }
 
-/* Weighted sum step, S += w D */
+int integ_ref_out_shift(void) { return log2_window() + 18; }
+
+/* S += w D, complex product without conjugate */
 void integ_ref_mac(long long *s_re, long long *s_im, int w_re, int w_im, int d_re, int d_im) {
   *s_re += (int64_t)w_re * d_re - (int64_t)w_im * d_im;
   *s_im += (int64_t)w_re * d_im + (int64_t)w_im * d_re;
 }
 
-/* Output rounding of the integrated IQ */
-long long integ_ref_round(long long s, int bits) {
-  int64_t unit = spec_rnd(s, bits);
-  int64_t model = eqr_rnd(s, bits);
-  if (unit != model) disagree("output rounding", model, unit);
-  return unit;
-}
+/* Integrated IQ of one component */
+long long integ_ref_round(long long s) { return rnd(s, integ_ref_out_shift()); }
 
 /* Early compare: 1 or 0 when decided, -1 otherwise */
 int integ_ref_early(long long s_re, int lo, int hi, int thr_shift) {
-  __int128 s = s_re;
-  int unit = -1;
-  if (s >= ((__int128)hi << thr_shift))
-    unit = 1;
-  else if (s <= ((__int128)lo << thr_shift))
-    unit = 0;
-
-  int model = eqr_early_compare(s_re, lo, hi, thr_shift);
-  if (unit != model) disagree("early compare", model, unit);
-  return unit;
+  __int128 scale = (__int128)1 << thr_shift;
+  if ((__int128)s_re >= (__int128)hi * scale) return 1;
+  if ((__int128)s_re <= (__int128)lo * scale) return 0;
+  return -1;
 }
 
-/* Store the calibration of one tone and decode it through the model too */
 void integ_ref_set_disc(int tone, int shift, int centre_i, int centre_q, int rot_re, int rot_im,
                         int a01, int b01, int e01, int a02, int b02, int e02, int a12, int b12,
                         int e12, int guard, int conf_lo, int conf_hi, long long radius2) {
-  struct unit_disc *cal = &unit_cal[tone & 7];
+  struct disc_cal *cal = &tone_cal[tone % TONES];
   cal->shift = shift;
   cal->centre_i = centre_i;
   cal->centre_q = centre_q;
@@ -94,73 +99,51 @@ void integ_ref_set_disc(int tone, int shift, int centre_i, int centre_q, int rot
   cal->conf_lo = conf_lo;
   cal->conf_hi = conf_hi;
   cal->radius2 = (uint64_t)radius2;
-
-  /* Pack the register words the model decodes */
-  struct tone_cal regs = {0};
-  regs.disc_shift = (uint32_t)shift;
-  regs.centre_i = (uint32_t)centre_i & 0x3FFFF;
-  regs.centre_q = (uint32_t)centre_q & 0x3FFFF;
-  regs.rot = ((uint32_t)rot_im << 16) | ((uint32_t)rot_re & 0xFFFF);
-  regs.b01 = ((uint32_t)b01 << 16) | ((uint32_t)a01 & 0xFFFF);
-  regs.b02 = ((uint32_t)b02 << 16) | ((uint32_t)a02 & 0xFFFF);
-  regs.b12 = ((uint32_t)b12 << 16) | ((uint32_t)a12 & 0xFFFF);
-  regs.e01 = (uint32_t)e01 & 0xFFFFF;
-  regs.e02 = (uint32_t)e02 & 0xFFFFF;
-  regs.e12 = (uint32_t)e12 & 0xFFFFF;
-  regs.guard = (uint32_t)guard;
-  regs.conf_lo = (uint32_t)conf_lo;
-  regs.conf_hi = (uint32_t)conf_hi;
-  regs.radius2_lo = (uint32_t)((uint64_t)radius2 & 0xFFFFFFFFu);
-  regs.radius2_hi = (uint32_t)(((uint64_t)radius2 >> 32) & 0xFF);
-  eqr_disc_decode(&regs, &cal->model);
 }
 
-/* Region from the boundary signs, rows in order */
+/* Region by the first matching row, with its margin */
 static int region(const int64_t *s, int64_t *margin) {
-  int64_t m01 = s[0] < 0 ? -s[0] : s[0];
-  int64_t m02 = s[1] < 0 ? -s[1] : s[1];
-  int64_t m12 = s[2] < 0 ? -s[2] : s[2];
   if (s[0] < 0 && s[1] < 0) {
-    *margin = m01 < m02 ? m01 : m02;
+    *margin = smaller(magnitude(s[0]), magnitude(s[1]));
     return STATE_0;
   }
   if (s[0] >= 0 && s[2] < 0) {
-    *margin = m01 < m12 ? m01 : m12;
+    *margin = smaller(magnitude(s[0]), magnitude(s[2]));
     return STATE_1;
   }
   if (s[1] >= 0 && s[2] >= 0) {
-    *margin = m02 < m12 ? m02 : m12;
+    *margin = smaller(magnitude(s[1]), magnitude(s[2]));
     return STATE_LEAK;
   }
   *margin = 0;
   return STATE_NONE;
 }
 
-/* Fixed-point discriminator of a full result */
+/* Discriminate a full result from its sum S */
 void integ_ref_discriminate(int tone, long long s_re, long long s_im, int *state, int *conf,
                             int *flags) {
-  const struct unit_disc *cal = &unit_cal[tone & 7];
+  const struct disc_cal *cal = &tone_cal[tone % TONES];
   int saturated = 0;
 
   /* Round and clip z */
-  int64_t zr = spec_rnd(s_re, cal->shift);
-  int64_t zi = spec_rnd(s_im, cal->shift);
-  if (spec_sat(zr, 18) != zr || spec_sat(zi, 18) != zi) saturated = 1;
-  zr = spec_sat(zr, 18);
-  zi = spec_sat(zi, 18);
+  int64_t zr = rnd(s_re, cal->shift);
+  int64_t zi = rnd(s_im, cal->shift);
+  if (sat(zr, Z_BITS) != zr || sat(zi, Z_BITS) != zi) saturated = 1;
+  zr = sat(zr, Z_BITS);
+  zi = sat(zi, Z_BITS);
 
   /* Centre, rotate and scale */
   int64_t x = zr - cal->centre_i;
   int64_t y = zi - cal->centre_q;
-  int64_t ur = spec_rnd(cal->rot_re * x - cal->rot_im * y, 14);
-  int64_t vr = spec_rnd(cal->rot_re * y + cal->rot_im * x, 14);
-  int64_t u = spec_sat(ur, 20);
-  int64_t v = spec_sat(vr, 20);
+  int64_t ur = rnd(cal->rot_re * x - cal->rot_im * y, 14);
+  int64_t vr = rnd(cal->rot_re * y + cal->rot_im * x, 14);
+  int64_t u = sat(ur, UV_BITS);
+  int64_t v = sat(vr, UV_BITS);
   if (u != ur || v != vr) saturated = 1;
 
   /* Boundaries, state and margin */
   int64_t s[3];
-  for (int m = 0; m < 3; m++) s[m] = spec_rnd(cal->a[m] * u + cal->b[m] * v, 15) + cal->e[m];
+  for (int m = 0; m < 3; m++) s[m] = rnd(cal->a[m] * u + cal->b[m] * v, 15) + cal->e[m];
   int64_t margin;
   *state = region(s, &margin);
 
@@ -179,14 +162,6 @@ void integ_ref_discriminate(int tone, long long s_re, long long s_im, int *state
   if (saturated) *flags |= FLAG_SATURATED;
   if ((uint64_t)(u * u + v * v) > cal->radius2) *flags |= FLAG_OUTLIER;
   if (*state == STATE_NONE || margin < cal->guard) *flags |= FLAG_GUARD;
-
-  /* Second opinion from the model's fixed-point path */
-  struct disc_out model;
-  eqr_discriminate(&cal->model, s_re, s_im, &model);
-  unsigned model_flags = model.fixed_flags & (FLAG_SATURATED | FLAG_OUTLIER | FLAG_GUARD);
-  if (model.fixed_state != *state) disagree("state", model.fixed_state, *state);
-  if (model.fixed_conf != *conf) disagree("confidence", model.fixed_conf, *conf);
-  if ((int)model_flags != *flags) disagree("flags", (long long)model_flags, *flags);
 }
 
 /* End the run with the status of the checks */

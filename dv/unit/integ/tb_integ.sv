@@ -12,7 +12,7 @@ module tb_integ;
 
   // Reference arithmetic
   import "DPI-C" function int integ_ref_acc_w();
-  import "DPI-C" function longint integ_ref_disagreements();
+  import "DPI-C" function int integ_ref_out_shift();
   import "DPI-C" function void integ_ref_mac(
     inout longint s_re,
     inout longint s_im,
@@ -21,10 +21,7 @@ module tb_integ;
     input int d_re,
     input int d_im
   );
-  import "DPI-C" function longint integ_ref_round(
-    input longint s,
-    input int bits
-  );
+  import "DPI-C" function longint integ_ref_round(input longint s);
   import "DPI-C" function int integ_ref_early(
     input longint s_re,
     input int lo,
@@ -62,8 +59,9 @@ module tb_integ;
   );
   import "DPI-C" function void integ_ref_exit(input int status);
 
-  // Largest |D| the demodulator can produce (4 x 2 x 8192 x 32767)
-  localparam longint D_LIMIT = 64'sd2147418112;
+  // Largest D component, and the largest weighted product component
+  localparam longint D_LIMIT = 370727;
+  localparam longint PRODUCT_LIMIT = 2 * 32768 * D_LIMIT;
   localparam int META_LEAD = STAGE_DEMOD - STAGE_CORR;
   localparam int INTEG_LATENCY = STAGE_INTEG - STAGE_DEMOD;
   localparam int DISC_LATENCY = STAGE_RESULT - STAGE_INTEG;
@@ -210,6 +208,7 @@ module tb_integ;
   int outlier_expected;
   int guard_counted;
   int outlier_counted;
+  longint largest_sum;
 
   // Cover points
   int cover_state[4];
@@ -226,6 +225,8 @@ module tb_integ;
   int cover_back_to_back;
   int cover_sflags[3];
   int cover_reads;
+  int cover_edge_saturated;
+  int cover_edge_clear;
 
   // Random numbers from a fixed seed
   function automatic longint unsigned rand64();
@@ -252,13 +253,8 @@ module tb_integ;
     return int'(value);
   endfunction
 
-  function automatic int bit_length(longint unsigned value);
-    int length = 0;
-    while (value != 0) begin
-      value >>= 1;
-      length++;
-    end
-    return length;
+  function automatic longint magnitude(longint value);
+    return value < 0 ? -value : value;
   endfunction
 
   function automatic logic [MAX_TONES-1:0] all_tones();
@@ -330,8 +326,10 @@ module tb_integ;
     e.sflags = acc_flags[tone];
     e.sum_re = acc_re[tone];
     e.sum_im = acc_im[tone];
-    e.iq_re = integ_ref_round(acc_re[tone], OUT_SHIFT);
-    e.iq_im = integ_ref_round(acc_im[tone], OUT_SHIFT);
+    if (magnitude(e.sum_re) > largest_sum) largest_sum = magnitude(e.sum_re);
+    if (magnitude(e.sum_im) > largest_sum) largest_sum = magnitude(e.sum_im);
+    e.iq_re = integ_ref_round(acc_re[tone]);
+    e.iq_im = integ_ref_round(acc_im[tone]);
     e.flags = FLAGS_W'(acc_flags[tone]);
 
     if (e.early) begin
@@ -818,7 +816,7 @@ module tb_integ;
   function automatic longint draw_d(int tone, bit imag);
     longint value;
     case (d_kind[tone])
-      D_FULL: return longint'($signed(32'(rand64())));
+      D_FULL: return rand64() % 2 == 1 ? D_LIMIT : -D_LIMIT;
       D_LIMITED: return rand_range(-D_LIMIT, D_LIMIT);
       default: begin
         value = (imag ? level_im[tone] : level_re[tone]) + rand_range(-noise[tone], noise[tone]);
@@ -883,9 +881,9 @@ module tb_integ;
     flag_permille = 0;
     for (int t = 0; t < MAX_TONES; t++) begin
       cfg_integ[t] = '0;
-      if (t < NUM_TONES) set_disc(t, designed_disc(24, 256));
+      if (t < NUM_TONES) set_disc(t, designed_disc(16, 256));
       else cfg_disc[t] = '0;
-      set_level(t, 1 << 20, 0, 1 << 18);
+      set_level(t, 1 << 12, 0, 1 << 10);
     end
   endfunction
 
@@ -962,6 +960,8 @@ module tb_integ;
     cover_disabled = 0;
     cover_back_to_back = 0;
     cover_reads = 0;
+    cover_edge_saturated = 0;
+    cover_edge_clear = 0;
     flag_permille = 0;
   endfunction
 
@@ -972,7 +972,8 @@ module tb_integ;
     logic [63:0] word;
 
     begin_test("reset_access");
-    if (integ_ref_acc_w() != ACC_W) fail("model ACC_W differs from the package");
+    if (integ_ref_acc_w() != ACC_W) fail("reference ACC_W differs from the package");
+    if (integ_ref_out_shift() != OUT_SHIFT) fail("reference output shift differs from the package");
     rst_n = 1'b0;
     step(4);
     rst_n = 1'b1;
@@ -1005,10 +1006,10 @@ module tb_integ;
 
       // Guard bands from well inside to well outside the cluster margin
       for (int t = 0; t < NUM_TONES; t++) begin
-        set_disc(t, designed_disc(24, 1 << (9 + window % 7)));
+        set_disc(t, designed_disc(16, 1 << (9 + window % 7)));
       end
       for (int t = 0; t < NUM_TONES; t++) begin
-        set_state_level(t, int'(rand_range(0, 2)), (longint'(1) << 25) / length);
+        set_state_level(t, int'(rand_range(0, 2)), (longint'(1) << 17) / length);
       end
       push_window(length, all_tones(), int'(rand_range(1, 6)));
       drain();
@@ -1024,13 +1025,13 @@ module tb_integ;
     lengths = '{MIN_LENGTH, MIN_LENGTH + 1, 40, 64, MAX_WINDOW, 48};
     for (int t = 0; t < NUM_TONES; t++) begin
       load_constant(t, 16384, 0, -20000, 20000);
-      set_integ(t, t % 4 != 3, int'(rand_range(0, 40)), 24);
+      set_integ(t, t % 4 != 3, int'(rand_range(0, 40)), 16);
     end
     swap_banks();
     for (int window = 0; window < 16; window++) begin
       for (int t = 0; t < NUM_TONES; t++) begin
         longint level;
-        level = rand_range(1 << 18, 1 << 22);
+        level = rand_range(1 << 10, 1 << 14);
         if (rand64() % 2 == 1) level = -level;
         set_state_level(t, level > 0 ? 1 : 0, level > 0 ? level : -level);
       end
@@ -1046,17 +1047,17 @@ module tb_integ;
       0: begin
         set_integ(tone, 1, 1, 0);
         load_constant(tone, 16384, 0, W_MIN, 0);
-        set_level(tone, 1 << 20, 0, 0);
+        set_level(tone, D_LIMIT, 0, 0);
       end
       1: begin
         set_integ(tone, 1, 0, 0);
         load_constant(tone, 16384, 0, 0, W_MAX);
-        set_level(tone, -(1 << 20), 0, 0);
+        set_level(tone, -D_LIMIT, 0, 0);
       end
       2: begin
         set_integ(tone, 1, 17, 0);
         load_constant(tone, 16384, 0, W_MIN, 0);
-        set_level(tone, 1 << 20, 1 << 20, 0);
+        set_level(tone, D_LIMIT, D_LIMIT, 0);
       end
       3: begin
         set_integ(tone, 1, 1, 20);
@@ -1081,12 +1082,12 @@ module tb_integ;
       7: begin
         set_integ(tone, 0, 1, 0);
         load_constant(tone, 16384, 0, W_MIN, 0);
-        set_level(tone, 1 << 20, 0, 0);
+        set_level(tone, D_LIMIT, 0, 0);
       end
       8: begin
         set_integ(tone, 1, 100, 0);
         load_constant(tone, 16384, 0, W_MIN, 0);
-        set_level(tone, 1 << 20, 0, 0);
+        set_level(tone, D_LIMIT, 0, 0);
       end
       9: begin
         set_integ(tone, 1, 5, 0);
@@ -1096,7 +1097,7 @@ module tb_integ;
       default: begin
         set_integ(tone, 1, 1023, 0);
         load_constant(tone, 16384, 0, W_MIN, 0);
-        set_level(tone, 1 << 20, 0, 0);
+        set_level(tone, D_LIMIT, 0, 0);
       end
     endcase
   endtask
@@ -1138,9 +1139,9 @@ module tb_integ;
         longint d_re;
         shift = shifts[(first+t)%14];
         decide_at = int'(rand_range(0, LENGTH - 2));
-        slope = (longint'(1) << (shift > 37 ? 45 : shift + 8)) / longint'(decide_at + 1);
+        slope = (longint'(1) << (shift > 25 ? 33 : shift + 8)) / longint'(decide_at + 1);
         if (slope < 1) slope = 1;
-        if (slope < (1 << 20)) begin
+        if (slope < (1 << 18)) begin
           w_re = 1;
           d_re = slope;
         end else begin
@@ -1150,7 +1151,7 @@ module tb_integ;
         if ((first + t) / 14 == 1) d_re = -d_re;
         set_integ(t, 1, int'(rand_range(0, 2)), shift);
         load_ramp(t, w_re, 0, longint'(w_re) * d_re, decide_at, shift);
-        set_level(t, d_re, rand_range(-(1 << 30), 1 << 30), 0);
+        set_level(t, d_re, rand_range(-D_LIMIT, D_LIMIT), 0);
         mask[t] = 1'b1;
       end
       swap_banks();
@@ -1223,8 +1224,9 @@ module tb_integ;
     drain();
 
     // Largest Re and Im of either sign, with weights of -1
-    extreme_re = '{-D_LIMIT, D_LIMIT, -D_LIMIT, D_LIMIT};
-    extreme_im = '{D_LIMIT, -D_LIMIT, -D_LIMIT, D_LIMIT};
+    extreme_re  = '{-D_LIMIT, D_LIMIT, -D_LIMIT, D_LIMIT};
+    extreme_im  = '{D_LIMIT, -D_LIMIT, -D_LIMIT, D_LIMIT};
+    largest_sum = 0;
     for (int t = 0; t < NUM_TONES; t++) load_constant(t, W_MIN, W_MIN, W_MIN, W_MAX);
     swap_banks();
     for (int window = 0; window < 4; window++) begin
@@ -1233,6 +1235,31 @@ module tb_integ;
       end
       push_window(MAX_WINDOW, all_tones(), 0);
     end
+
+    // Mixed weight signs
+    for (int set = 0; set < 2; set++) begin
+      for (int t = 0; t < NUM_TONES; t++) begin
+        load_constant(t, set == 0 ? W_MAX : W_MIN, set == 0 ? W_MIN : W_MAX, W_MIN, W_MAX);
+      end
+      swap_banks();
+      for (int window = 0; window < 4; window++) begin
+        for (int t = 0; t < NUM_TONES; t++) begin
+          set_level(t, extreme_re[(window+t)%4], extreme_im[(window+t)%4], 0);
+        end
+        push_window(MAX_WINDOW, all_tones(), 0);
+      end
+    end
+
+    // Check that the bound itself was reached
+    drain();
+    if (largest_sum != MAX_WINDOW * PRODUCT_LIMIT) begin
+      fail($sformatf(
+           "largest sum %0d, expected the full-scale bound %0d",
+           largest_sum,
+           MAX_WINDOW * PRODUCT_LIMIT
+           ));
+    end
+    $display("integ: largest sum magnitude %0d", largest_sum);
     end_test();
   endtask
 
@@ -1266,7 +1293,7 @@ module tb_integ;
     // A negative sum at shift 63 rounds to z = 0, where every boundary is zero
     for (int t = 0; t < NUM_TONES; t++) begin
       set_disc(t, designed_disc(63, 0));
-      set_level(t, -(longint'(1) << 24), 0, 0);
+      set_level(t, -D_LIMIT, 0, 0);
       load_constant(t, 16384, 0, W_MIN, W_MAX);
     end
     swap_banks();
@@ -1319,7 +1346,7 @@ module tb_integ;
         if (burst % 2 == 0) begin
           load_random(t);
         end else begin
-          load_ramp(t, 16384, 0, longint'(16384) * (longint'(1) << 26), int'(rand_range(0, 80)),
+          load_ramp(t, 16384, 0, longint'(16384) * (longint'(1) << 14), int'(rand_range(0, 80)),
                     shift);
         end
       end
@@ -1333,7 +1360,7 @@ module tb_integ;
           case (rand64() % 4)
             0: d_kind[t] = D_LIMITED;
             1: d_kind[t] = D_FULL;
-            default: set_state_level(t, int'(rand_range(0, 2)), longint'(1) << 26);
+            default: set_state_level(t, int'(rand_range(0, 2)), longint'(1) << 14);
           endcase
         end
         push_window(length, random_mask(), int'(rand_range(0, 3)));
@@ -1418,6 +1445,185 @@ module tb_integ;
     end_test();
   endtask
 
+  // Sums placed on the rounding and clipping points of IQ, z, u and v
+  typedef struct {
+    longint target_re;
+    longint target_im;
+    cfg_disc_t cal;
+    bit check_iq;
+    longint iq_re;
+    longint iq_im;
+    bit check_saturated;
+    bit saturated;
+  } edge_case_t;
+
+  localparam int EDGE_KINDS = 5;
+  localparam int EDGE_CASES = 4 * EDGE_KINDS * 3;
+
+  function automatic longint rounding_point(longint whole, int shift, longint delta);
+    return whole * (longint'(1) << shift) + (shift > 0 ? longint'(1) << (shift - 1) : 0) + delta;
+  endfunction
+
+  function automatic edge_case_t edge_case(int case_index);
+    edge_case_t c;
+    int kind;
+    int shift;
+    longint delta;
+    bit swap;
+    longint probe;
+    longint plain;
+
+    kind = case_index % EDGE_KINDS;
+    delta = (case_index / EDGE_KINDS) % 2 == 0 ? 0 : -1;
+    swap = (case_index / (2 * EDGE_KINDS)) % 2 == 1;
+    shift = int'(rand_range(1, 20));
+    c.cal = designed_disc(shift, 256);
+    c.check_iq = 1'b0;
+    c.check_saturated = 1'b1;
+    c.saturated = 1'b0;
+    c.iq_re = 0;
+    c.iq_im = 0;
+    probe = 0;
+    plain = rounding_point(rand_range(-(1 << 16), 1 << 16), shift, -1 - delta);
+
+    case (kind)
+      // IQ half points, one rounding up and the plain down
+      0: begin
+        longint whole_re;
+        longint whole_im;
+        whole_re = rand_range(-1024, 1023);
+        whole_im = rand_range(-1024, 1023);
+        c.target_re = rounding_point(whole_re, OUT_SHIFT, delta);
+        c.target_im = rounding_point(whole_im, OUT_SHIFT, -1 - delta);
+        c.check_iq = 1'b1;
+        c.check_saturated = 1'b0;
+        c.iq_re = whole_re + 1 + delta;
+        c.iq_im = whole_im - delta;
+      end
+      // z at its positive clip point
+      1: begin
+        probe = rounding_point((1 << (Z_W - 1)) - 1, shift, delta);
+        c.saturated = delta == 0;
+      end
+      // z at its negative clip point
+      2: begin
+        probe = rounding_point(-(1 << (Z_W - 1)) - 1, shift, delta);
+        c.saturated = delta == -1;
+      end
+      // z at an inner half point
+      3: begin
+        probe = rounding_point(rand_range(-(1 << 17) + 2, (1 << 17) - 2), shift, delta);
+      end
+      // u at its clip points, reached through the rotation at shift 0
+      default: begin
+        c.cal = designed_disc(0, 256);
+        c.cal.rot_re = -16'sd32768;
+        if (!swap) begin
+          c.cal.centre_i = Z_W'((1 << (Z_W - 1)) - 1);
+          c.cal.rot_im = -16'sd1;
+          c.target_re = -(1 << (Z_W - 1));
+          c.target_im = 24576 + delta;
+          c.saturated = delta == 0;
+        end else begin
+          c.cal.centre_i = Z_W'(-(1 << (Z_W - 1)));
+          c.cal.rot_im = 16'sd1;
+          c.target_re = (1 << (Z_W - 1)) - 1;
+          c.target_im = 40960 - delta;
+          c.saturated = delta == -1;
+        end
+      end
+    endcase
+
+    if (kind >= 1 && kind <= 3) begin
+      c.target_re = swap ? plain : probe;
+      c.target_im = swap ? probe : plain;
+    end
+    return c;
+  endfunction
+
+  // Values of D for one component, under weights of W_MAX then 1 on the last cycle
+  function automatic void split_target(longint target, int length, ref longint values[]);
+    longint coarse;
+    longint share;
+    longint extra;
+    coarse = target / W_MAX;
+    share  = coarse / (length - 1);
+    extra  = coarse - share * (length - 1);
+    values = new[length];
+    for (int k = 0; k < length - 1; k++) begin
+      values[k] = share;
+      if (k < magnitude(extra)) values[k] += extra < 0 ? -1 : 1;
+    end
+    values[length-1] = target - coarse * W_MAX;
+  endfunction
+
+  task automatic test_rounding();
+    localparam int LENGTH = MIN_LENGTH;
+    int checked;
+    begin_test("rounding");
+    reset_settings();
+    for (int t = 0; t < NUM_TONES; t++) begin
+      for (int k = 0; k < LENGTH; k++) begin
+        write_entry(t, k, kernel_word(k == LENGTH - 1 ? 1 : W_MAX, 0, W_MIN, W_MAX));
+      end
+    end
+    swap_banks();
+
+    checked = 0;
+    for (int first = 0; first < EDGE_CASES; first += NUM_TONES) begin
+      int base;
+      push_window(LENGTH, all_tones(), 1);
+      base = stim_queue.size() - LENGTH;
+      for (int t = 0; t < NUM_TONES; t++) begin
+        edge_case_t c;
+        longint values_re[];
+        longint values_im[];
+        longint sum_re;
+        longint sum_im;
+        int state;
+        int confidence;
+        int flags;
+
+        c = edge_case((first + t) % EDGE_CASES);
+        set_disc(t, c.cal);
+        split_target(c.target_re, LENGTH, values_re);
+        split_target(c.target_im, LENGTH, values_im);
+        sum_re = 0;
+        sum_im = 0;
+        for (int k = 0; k < LENGTH; k++) begin
+          if (magnitude(values_re[k]) > D_LIMIT || magnitude(values_im[k]) > D_LIMIT) begin
+            $fatal(1, "integ: bench error, rounding case %0d needs D beyond the limit", first + t);
+          end
+          stim_queue[base+k].data[t].re = D_W'(values_re[k]);
+          stim_queue[base+k].data[t].im = D_W'(values_im[k]);
+          sum_re += (k == LENGTH - 1 ? 1 : W_MAX) * values_re[k];
+          sum_im += (k == LENGTH - 1 ? 1 : W_MAX) * values_im[k];
+        end
+        if (sum_re != c.target_re || sum_im != c.target_im) begin
+          $fatal(1, "integ: bench error, rounding case %0d misses its sum", first + t);
+        end
+
+        // The reference must place the case where it was built to land
+        if (c.check_iq) begin
+          compare("reference IQ re", t, integ_ref_round(c.target_re), c.iq_re);
+          compare("reference IQ im", t, integ_ref_round(c.target_im), c.iq_im);
+          checked++;
+        end
+        if (c.check_saturated) begin
+          integ_ref_discriminate(t, c.target_re, c.target_im, state, confidence, flags);
+          compare("reference SATURATED", t, longint'(flags[FLAG_SAT_BIT]), longint'(c.saturated));
+          if (c.saturated) cover_edge_saturated++;
+          else cover_edge_clear++;
+          checked++;
+        end
+      end
+      drain();
+    end
+    $display("integ: %0d rounding cases placed, %0d at a clip point with SATURATED, %0d without",
+             checked, cover_edge_saturated, cover_edge_clear);
+    end_test();
+  endtask
+
   task automatic test_coverage();
     begin_test("coverage");
     for (int s = 0; s < 4; s++) require($sformatf("state %0d", s), cover_state[s]);
@@ -1437,6 +1643,8 @@ module tb_integ;
     require("GAP", cover_sflags[1]);
     require("TIMEBASE", cover_sflags[2]);
     require("table read", cover_reads);
+    require("rounding case with SATURATED", cover_edge_saturated);
+    require("rounding case without SATURATED", cover_edge_clear);
     $display(
         "integ: cover states %0d %0d %0d %0d, early %0d %0d, saturated %0d, outlier %0d, guard %0d",
         cover_state[0], cover_state[1], cover_state[2], cover_state[3], cover_early[0],
@@ -1444,15 +1652,6 @@ module tb_integ;
     end_test();
   endtask
 
-  task automatic test_references();
-    begin_test("reference_agreement");
-    if (integ_ref_disagreements() != 0) begin
-      fail($sformatf(
-           "%0d disagreements between the model and the unit reference", integ_ref_disagreements()
-           ));
-    end
-    end_test();
-  endtask
 
   initial begin
     longint unsigned seed;
@@ -1479,8 +1678,8 @@ module tb_integ;
     test_sample_flags();
     test_random();
     test_reset_traffic();
+    test_rounding();
     test_coverage();
-    test_references();
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     integ_ref_exit(tests_failed == 0 ? 0 : 1);
