@@ -45,7 +45,11 @@ void eqr_model_stream(int64_t ts, int record_done);
 void eqr_model_capture_done(void);
 
 /* Reference model: what the design must produce */
-int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int *iq_tol);
+/* Ideal IQ of a record, in output LSB and unrounded, when the model follows it */
+enum eqr_ideal_kind { EQR_IDEAL_KNOWN = 0, EQR_IDEAL_NULL = 1, EQR_IDEAL_UNKNOWN = 2 };
+
+int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int *iq_tol,
+                         int *ideal_kind, double *ideal_i, double *ideal_q);
 int eqr_model_pop_capture(uint64_t *beat, int *last);
 int eqr_model_pop_trigger(int64_t *ts, int *channel, int *waveform, int *offset);
 int eqr_model_pop_frame(int64_t *ts, int *frame);

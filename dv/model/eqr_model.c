@@ -473,7 +473,8 @@ void eqr_model_stream(int64_t ts, int record_done) {
 }
 
 /* Outputs */
-int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int *iq_tol) {
+int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int *iq_tol,
+                         int *ideal_kind, double *ideal_i, double *ideal_q) {
   for (int i = 0; i < eqr_m.win_count; i++) {
     int index = (eqr_m.win_head + i) % WINDOW_LIST;
     struct window *w = eqr_window_at(index);
@@ -481,7 +482,8 @@ int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int 
     for (int t = 0; t < NUM_TONES; t++) {
       if (!((w->tones >> t) & 1)) continue;
       if (position++ < w->popped) continue;
-      if (!eqr_window_record(index, t, beat0, beat1, mask0, iq_tol)) return 0;
+      if (!eqr_window_record(index, t, beat0, beat1, mask0, iq_tol, ideal_kind, ideal_i, ideal_q))
+        return 0;
       w->popped++;
       eqr_m.records_popped++;
       return 1;
@@ -533,7 +535,8 @@ static int compare_int(const void *a, const void *b) {
 void eqr_model_report(void) {
   printf("model: records predicted %ld\n", eqr_m.records_predicted);
   printf("model: records with state checked %ld\n", eqr_m.records_state_checked);
-  printf("model: largest IQ deviation from ideal model %.0f LSB\n", eqr_m.max_dev_ideal);
+  printf("model: largest deviation of the bit-true IQ from the ideal model %.0f LSB\n",
+         eqr_m.max_dev_ideal);
   printf("model: early results %ld\n", eqr_m.early_count);
   if (eqr_m.early_count > 0) {
     int *sorted = malloc(sizeof(int) * (size_t)eqr_m.early_count);

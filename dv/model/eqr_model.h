@@ -4,6 +4,8 @@
 
 #include <stdint.h>
 
+#include "eqr_dpi.h"
+
 #ifndef EQR_NUM_TONES
 #define EQR_NUM_TONES 8
 #endif
@@ -30,6 +32,14 @@
 #define RX_QUEUE_DEPTH 8
 #define RESULT_LATENCY 12
 #define SLOTS 4
+
+/* Datapath number formats */
+#define CS_W 17
+#define CORR_SHIFT 10
+#define NCO_MAX 524287
+#define D_SHIFT 19
+#define PROD_W 36
+#define OUT_W 32
 
 /* Field extraction */
 #define BITS_OF(word, hi, lo) ((unsigned)(((word) >> (lo)) & ((1ull << ((hi) - (lo) + 1)) - 1)))
@@ -114,6 +124,8 @@ struct result {
   int32_t iq_i, iq_q;
   uint64_t mask0;
   int iq_tol;
+  int ideal_kind;
+  double ideal_i, ideal_q;
   int state_checked;
   int slot_state;
   unsigned slot_flags;
@@ -187,6 +199,7 @@ struct record_out {
   uint64_t beat0, beat1, mask0;
   int iq_tol;
 };
+
 
 struct rx_entry {
   int seq, state, flagged, marks;
@@ -336,12 +349,15 @@ extern struct model eqr_m;
 int64_t eqr_rnd(int64_t x, int s);
 int64_t eqr_sat(int64_t x, int w);
 int64_t eqr_sext(uint64_t x, int w);
+int eqr_window_bits(void);
 int eqr_acc_w(void);
+int eqr_out_shift(void);
 void eqr_event(int64_t tick, int counter, unsigned amount, unsigned irq_bits, int fuzzy);
 void eqr_counter_uncertain(int counter);
 
 /* Datapath */
 int eqr_nco_table(int a);
+int eqr_nco_slope(int a);
 void eqr_nco(uint32_t phi, int *sin_out, int *cos_out);
 void eqr_correct(const struct cal_bank *bank, int raw_i, int raw_q, int *out_i, int *out_q,
                  int *clipped, double *ideal_i, double *ideal_q);
@@ -363,7 +379,7 @@ int eqr_shots_armed(void);
 void eqr_windows_reset(void);
 struct window *eqr_window_at(int index);
 int eqr_window_record(int index, int tone, uint64_t *beat0, uint64_t *beat1, uint64_t *mask0,
-                      int *iq_tol);
+                      int *iq_tol, int *ideal_kind, double *ideal_i, double *ideal_q);
 
 /* Raw capture */
 void eqr_capture_reset(void);

@@ -25,51 +25,68 @@ int64_t eqr_sext(uint64_t x, int w) {
   return (int64_t)((x ^ sign) - sign);
 }
 
-int eqr_acc_w(void) {
+int eqr_window_bits(void) {
   int bits = 0;
   while ((1 << bits) < MAX_WINDOW) bits++;
-  return 48 + bits;
+  return bits;
 }
 
-/* Quarter-wave table */
-int eqr_nco_table(int a) {
-  static int table[256];
+int eqr_acc_w(void) { return PROD_W + eqr_window_bits(); }
+
+int eqr_out_shift(void) { return eqr_window_bits() + 18; }
+
+/* Build the sine and slope tables from their formulas */
+static int nco_sine[256];
+static int nco_slope[256];
+
+static void nco_tables(void) {
   static int built;
-  if (!built) {
-    for (int i = 0; i < 256; i++)
-      table[i] = (int)floor(32767.0 * sin(EQR_PI / 2.0 * (i + 0.5) / 256.0) + 0.5);
-    built = 1;
+  if (built) return;
+  double k = (1.0 + cos(EQR_PI / 1024.0)) / 2.0;
+  for (int a = 0; a < 256; a++) {
+    double theta = EQR_PI / 2.0 * (a + 0.5) / 256.0;
+    nco_sine[a] = (int)floor(ldexp(k * sin(theta), 21) + 0.5);
+    nco_slope[a] = (int)floor(ldexp(k * sin(theta) * EQR_PI / 4.0, 16) + 0.5);
   }
-  return table[a & 255];
+  built = 1;
 }
 
-static int64_t limit_unit(int64_t x) {
-  x = eqr_sat(x, 16);
-  if (x > 32767) return 32767;
-  if (x < -32767) return -32767;
-  return x;
+int eqr_nco_table(int a) {
+  nco_tables();
+  return nco_sine[a & 255];
+}
+
+int eqr_nco_slope(int a) {
+  nco_tables();
+  return nco_slope[a & 255];
+}
+
+/* First-order corrected quadrant-zero sine or cosine, limited to 20 bits */
+static int64_t nco_output(int64_t first_order) {
+  int64_t value = eqr_rnd(first_order, 2);
+  return value > NCO_MAX ? NCO_MAX : value;
 }
 
 void eqr_nco(uint32_t phi, int *sin_out, int *cos_out) {
   int quadrant = (int)(phi >> 30);
   int address = (int)((phi >> 22) & 255);
   int64_t offset = (int64_t)(phi & 0x3FFFFF) - (1 << 21);
+  int64_t dt = eqr_rnd(offset, 8);
 
-  int64_t s0 = eqr_nco_table(address);
-  int64_t c0 = eqr_nco_table(255 - address);
-  int64_t e = eqr_rnd(offset * 51472, 13);
-  int s1 = (int)limit_unit(s0 + eqr_rnd(c0 * e, 32));
-  int c1 = (int)limit_unit(c0 - eqr_rnd(s0 * e, 32));
+  int64_t s1 = eqr_nco_table(address) + eqr_rnd(eqr_nco_slope(255 - address) * dt, 16);
+  int64_t c1 = eqr_nco_table(255 - address) - eqr_rnd(eqr_nco_slope(address) * dt, 16);
+  int s = (int)nco_output(s1);
+  int c = (int)nco_output(c1);
 
   switch (quadrant) {
-    case 0: *sin_out = s1; *cos_out = c1; break;
-    case 1: *sin_out = c1; *cos_out = -s1; break;
-    case 2: *sin_out = -s1; *cos_out = -c1; break;
-    default: *sin_out = -c1; *cos_out = s1; break;
+    case 0: *sin_out = s; *cos_out = c; break;
+    case 1: *sin_out = c; *cos_out = -s; break;
+    case 2: *sin_out = -s; *cos_out = -c; break;
+    default: *sin_out = -c; *cos_out = s; break;
   }
 }
 
-/* IQ correction, bit-true and unrounded */
+/* IQ correction, bit-true and unrounded, in 1/16 ADC LSB */
 void eqr_correct(const struct cal_bank *bank, int raw_i, int raw_q, int *out_i, int *out_q,
                  int *clipped, double *ideal_i, double *ideal_q) {
   int64_t dc_i = eqr_sext(bank->dc & 0xFFF, 12);
@@ -82,14 +99,14 @@ void eqr_correct(const struct cal_bank *bank, int raw_i, int raw_q, int *out_i, 
   int64_t xq = raw_q - dc_q;
   int64_t pi = m00 * xi + m01 * xq;
   int64_t pq = m10 * xi + m11 * xq;
-  int64_t ri = eqr_rnd(pi, 14);
-  int64_t rq = eqr_rnd(pq, 14);
+  int64_t ri = eqr_rnd(pi, CORR_SHIFT);
+  int64_t rq = eqr_rnd(pq, CORR_SHIFT);
 
-  *out_i = (int)eqr_sat(ri, 14);
-  *out_q = (int)eqr_sat(rq, 14);
+  *out_i = (int)eqr_sat(ri, CS_W);
+  *out_q = (int)eqr_sat(rq, CS_W);
   *clipped = (*out_i != ri) || (*out_q != rq);
-  *ideal_i = (double)pi / 16384.0;
-  *ideal_q = (double)pq / 16384.0;
+  *ideal_i = ldexp((double)pi, -CORR_SHIFT);
+  *ideal_q = ldexp((double)pq, -CORR_SHIFT);
 }
 
 /* Discriminator settings */

@@ -7,6 +7,7 @@
 #include "eqr_model.h"
 
 #define ALL_IQ_TOL 0x7FFFFFFF
+#define BIT_TRUE_TOL 0
 
 static const uint64_t FIELD_STATE = 3ull << 24;
 static const uint64_t FIELD_CONF = 3ull << 26;
@@ -60,12 +61,16 @@ static void record_fields(struct window *w, int tone, uint64_t *beat0, uint64_t 
 }
 
 int eqr_window_record(int index, int tone, uint64_t *beat0, uint64_t *beat1, uint64_t *mask0,
-                      int *iq_tol) {
+                      int *iq_tol, int *ideal_kind, double *ideal_i, double *ideal_q) {
   struct window *w = eqr_window_at(index);
-  if (!w->tone[tone].res.valid) return 0;
+  const struct result *r = &w->tone[tone].res;
+  if (!r->valid) return 0;
   record_fields(w, tone, beat0, beat1);
-  *mask0 = w->tone[tone].res.mask0;
-  *iq_tol = w->tone[tone].res.iq_tol;
+  *mask0 = r->mask0;
+  *iq_tol = r->iq_tol;
+  *ideal_kind = r->ideal_kind;
+  *ideal_i = r->ideal_i;
+  *ideal_q = r->ideal_q;
   return 1;
 }
 
@@ -122,7 +127,8 @@ static void make_null(int index, unsigned cause) {
     r->state = STATE_NONE;
     r->flags = cause;
     r->mask0 = ~0ull;
-    r->iq_tol = 2;
+    r->iq_tol = BIT_TRUE_TOL;
+    r->ideal_kind = EQR_IDEAL_NULL;
     w->tone[t].done = 1;
     account_result(w, t, eqr_m.tick + 1);
   }
@@ -206,6 +212,7 @@ static void blind_result(struct result *r, int early_possible) {
   if (early_possible)
     r->mask0 &= ~(FIELD_CYCLE | flag_field(FLAG_EARLY | FLAG_OVERRANGE | FLAG_GAP));
   r->iq_tol = ALL_IQ_TOL;
+  r->ideal_kind = EQR_IDEAL_UNKNOWN;
   r->state_checked = 0;
 }
 
@@ -214,16 +221,19 @@ static void finish_result(int index, int tone, int cycle, int early_state) {
   struct window_tone *wt = &w->tone[tone];
   struct result *r = &wt->res;
   const struct tone_cal *tc = &eqr_m.active.tone[tone];
-  int acc_shift = eqr_acc_w() - 32;
+  int out_shift = eqr_out_shift();
 
   memset(r, 0, sizeof(*r));
   r->valid = 1;
   r->cycle = cycle;
-  r->iq_i = (int32_t)eqr_rnd(wt->s_re, acc_shift);
-  r->iq_q = (int32_t)eqr_rnd(wt->s_im, acc_shift);
+  r->iq_i = (int32_t)eqr_rnd(wt->s_re, out_shift);
+  r->iq_q = (int32_t)eqr_rnd(wt->s_im, out_shift);
   r->flags = w->run_flags & (FLAG_OVERRANGE | FLAG_GAP | FLAG_TIMEBASE);
   r->mask0 = ~0ull;
-  r->iq_tol = 2;
+  r->iq_tol = BIT_TRUE_TOL;
+  r->ideal_kind = EQR_IDEAL_KNOWN;
+  r->ideal_i = ldexp(wt->s_ideal_re, -out_shift);
+  r->ideal_q = ldexp(wt->s_ideal_im, -out_shift);
 
   if (early_state >= 0) {
     r->state = early_state;
@@ -257,12 +267,10 @@ static void finish_result(int index, int tone, int cycle, int early_state) {
       r->slot_uncertain = 1;
   }
 
-  /* Ideal result from exact sine, cosine and correction */
-  if (!(r->flags & (FLAG_OVERRANGE | FLAG_TIMEBASE)) && !w->cal_uncertain && !w->kernel_unknown) {
-    double scale = ldexp(1.0, -acc_shift);
-    double ideal_i = floor(wt->s_ideal_re * scale + 0.5);
-    double ideal_q = floor(wt->s_ideal_im * scale + 0.5);
-    double dev = fmax(fabs(ideal_i - r->iq_i), fabs(ideal_q - r->iq_q));
+  /* Bit-true result against the ideal one */
+  unsigned excluded = FLAG_OVERRANGE | FLAG_SATURATED | FLAG_TIMEBASE;
+  if (!(r->flags & excluded) && !w->cal_uncertain && !w->kernel_unknown) {
+    double dev = fmax(fabs(floor(r->ideal_i + 0.5) - r->iq_i), fabs(floor(r->ideal_q + 0.5) - r->iq_q));
     if (dev > eqr_m.max_dev_ideal) eqr_m.max_dev_ideal = dev;
   }
 
@@ -300,8 +308,12 @@ static void finish_cycle(int index, int cycle) {
     int lo = (int)eqr_sext((entry >> 32) & 0xFFFF, 16);
     int hi = (int)eqr_sext((entry >> 48) & 0xFFFF, 16);
 
-    wt->s_re += w_re * wt->d_re - w_im * wt->d_im;
-    wt->s_im += w_re * wt->d_im + w_im * wt->d_re;
+    int64_t d_re = eqr_rnd(wt->d_re, D_SHIFT);
+    int64_t d_im = eqr_rnd(wt->d_im, D_SHIFT);
+    wt->s_re += w_re * d_re - w_im * d_im;
+    wt->s_im += w_re * d_im + w_im * d_re;
+    if (eqr_sat(wt->s_re, eqr_acc_w()) != wt->s_re || eqr_sat(wt->s_im, eqr_acc_w()) != wt->s_im)
+      fprintf(stderr, "model: integrated sum of tone %d exceeds ACC_W\n", t);
     wt->s_ideal_re += (double)w_re * wt->d_ideal_re - (double)w_im * wt->d_ideal_im;
     wt->s_ideal_im += (double)w_re * wt->d_ideal_im + (double)w_im * wt->d_ideal_re;
     wt->d_re = wt->d_im = 0;
@@ -338,9 +350,9 @@ static void feed_sample(int index, int64_t n, int corr_i, int corr_q, double ide
     wt->d_re += (int64_t)corr_i * cos_v + (int64_t)corr_q * sin_v;
     wt->d_im += (int64_t)corr_q * cos_v - (int64_t)corr_i * sin_v;
 
-    double angle = 2.0 * EQR_PI * (double)phi / 4294967296.0;
-    double cos_i = 32767.0 * cos(angle);
-    double sin_i = 32767.0 * sin(angle);
+    double angle = 2.0 * EQR_PI * ldexp((double)phi, -32);
+    double cos_i = cos(angle);
+    double sin_i = sin(angle);
     wt->d_ideal_re += ideal_i * cos_i + ideal_q * sin_i;
     wt->d_ideal_im += ideal_q * cos_i - ideal_i * sin_i;
   }

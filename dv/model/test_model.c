@@ -51,38 +51,70 @@ static void test_rounding(void) {
   check_value(eqr_rnd(-3, 1), -1, "rnd(-3, 1)");
   check_value(eqr_rnd(-1, 1), 0, "rnd(-1, 1) rounds half up");
   check_value(eqr_rnd(-5, 0), -5, "rnd(x, 0)");
-  check_value(eqr_sat(9000, 14), 8191, "sat to 14 bits, high");
-  check_value(eqr_sat(-9000, 14), -8192, "sat to 14 bits, low");
+  check_value(eqr_sat(70000, CS_W), 65535, "sat to 17 bits, high");
+  check_value(eqr_sat(-70000, CS_W), -65536, "sat to 17 bits, low");
   check_value(eqr_sext(0xFFF, 12), -1, "sign extension of 12 bits");
 }
 
-static void test_nco(void) {
-  printf("nco: table and corrected outputs\n");
-  check_value(eqr_nco_table(0), 101, "T[0]");
-  check_value(eqr_nco_table(1), 302, "T[1]");
-  check_value(eqr_nco_table(128), 23241, "T[128]");
-  check_value(eqr_nco_table(255), 32767, "T[255]");
+/* Table entries from their definition, with k written as 1 - sin^2(pi / 2048) */
+static double table_exact(int a, int slope) {
+  double k = 1.0 - sin(EQR_PI / 2048.0) * sin(EQR_PI / 2048.0);
+  double value = k * cos(EQR_PI / 2.0 * (255.5 - a) / 256.0);
+  return slope ? ldexp(value * EQR_PI / 4.0, 16) : ldexp(value, 21);
+}
 
+static void test_nco(void) {
+  printf("nco: tables and corrected outputs\n");
+  check_value(eqr_nco_table(0), 6434, "T[0] = round(2^21 k sin(pi/1024)) = round(6433.957)");
+  check_value(eqr_nco_table(255), 2097137, "T[255] = round(2097137.196)");
+  check_value(eqr_nco_slope(0), 158, "G[0] = round(157.913)");
+  check_value(eqr_nco_slope(255), 51471, "G[255] = round(51470.8)");
+
+  int tables_match = 1, tables_in_range = 1;
+  for (int a = 0; a < 256; a++) {
+    if (eqr_nco_table(a) != (int)floor(table_exact(a, 0) + 0.5)) tables_match = 0;
+    if (eqr_nco_slope(a) != (int)floor(table_exact(a, 1) + 0.5)) tables_match = 0;
+    if (eqr_nco_table(a) < 0 || eqr_nco_table(a) >= (1 << 21) || eqr_nco_slope(a) > 51472)
+      tables_in_range = 0;
+  }
+  check(tables_match, "all 256 T and G entries equal the rounded definition");
+  check(tables_in_range, "T below 2^21 and G at most 51472");
+
+  /* Phase 0: s1 = 6434 + rnd(-51471 * 8192, 16) = 0, c1 = 2097137 - rnd(-158 * 8192, 16) = 2097157 */
   int s, c;
   eqr_nco(0, &s, &c);
-  check(abs(s) <= 1 && c == 32767, "phase 0 gives sine 0 and cosine 32767");
+  check(s == 0 && c == NCO_MAX, "phase 0 gives sine 0 and cosine limited to 524287");
   eqr_nco(0x40000000u, &s, &c);
-  check(s == 32767 && abs(c) <= 1, "quarter turn gives sine 32767");
+  check(s == NCO_MAX && c == 0, "quarter turn gives sine 524287 and cosine 0");
   eqr_nco(0x80000000u, &s, &c);
-  check(abs(s) <= 1 && c == -32767, "half turn gives cosine -32767");
+  check(s == 0 && c == -NCO_MAX, "half turn gives cosine -524287");
+  eqr_nco(0xC0000000u, &s, &c);
+  check(s == -NCO_MAX && c == 0, "three-quarter turn gives sine -524287");
 
-  double worst = 0;
-  uint32_t phase = 12345;
-  for (int i = 0; i < 200000; i++) {
-    phase = phase * 1664525u + 1013904223u;
+  /* Bin centre a = 128: s = rnd(1487449, 2) */
+  eqr_nco(0x20200000u, &s, &c);
+  check_value(s, 371862, "sine at the centre of bin 128");
+  check_value(c, (long long)floor((double)eqr_nco_table(127) / 4.0 + 0.5), "cosine at the centre of bin 128");
+
+  /* Every address with every rounded offset stays in 0 .. 524287 */
+  int in_range = 1;
+  for (uint32_t phase = 0; phase < 0x40000000u; phase += 256) {
     eqr_nco(phase, &s, &c);
-    double angle = 2 * EQR_PI * phase / 4294967296.0;
-    worst = fmax(worst, fabs(s - 32767 * sin(angle)));
-    worst = fmax(worst, fabs(c - 32767 * cos(angle)));
+    if (s < 0 || s > NCO_MAX || c < 0 || c > NCO_MAX) in_range = 0;
   }
-  printf("  nco: largest error against exact sine %.3f LSB\n", worst);
-  /* Table rounding 0.5, correction rounding 0.5 and the dropped second-order term 0.154 */
-  check(worst <= 1.16, "NCO within 1.16 LSB of 32767 sin and cos");
+  check(in_range, "quadrant-zero sine and cosine lie in 0 to 524287 for every address and dt");
+
+  /* Table, first-order and rounding terms of the precision budget, per component */
+  double worst = 0;
+  for (uint32_t phase = 0; phase < 0x40000000u; phase += 97) {
+    eqr_nco(phase, &s, &c);
+    double angle = 2.0 * EQR_PI * ldexp((double)phase, -32);
+    worst = fmax(worst, fabs(s - ldexp(sin(angle), 19)));
+    worst = fmax(worst, fabs(c - ldexp(cos(angle), 19)));
+  }
+  double bound = ldexp(2.36e-6 + 1.65e-6, 19);
+  printf("  nco: largest error against exact sine and cosine %.3f of 2^-19, bound %.3f\n", worst, bound);
+  check(worst <= bound, "NCO within 4.01e-6 of exact sine and cosine");
 }
 
 static void test_correction(void) {
@@ -94,19 +126,37 @@ static void test_correction(void) {
   int i_out, q_out, clipped;
   double ideal_i, ideal_q;
   eqr_correct(&bank, 1000, -2048, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
-  check(i_out == 1000 && q_out == -2048 && !clipped, "identity passes samples through");
+  check(i_out == 16000 && q_out == -32768 && !clipped, "identity scales samples by 16");
 
   bank.dc = (0xFFFu << 16) | 10;
   bank.iq_m0 = 0x10000u | 32767;
   eqr_correct(&bank, 2047, 5, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
-  /* I' = rnd(32767 * 2037 + 1 * 6, 14) = rnd(66746385, 14) = 4074 */
-  check_value(i_out, 4074, "DC and matrix, I");
-  check_value(q_out, 6, "DC and matrix, Q");
+  /* I' = rnd(32767 * 2037 + 1 * 6, 10) = rnd(66746385, 10) = 65182, Q' = 16384 * 6 / 1024 = 96 */
+  check_value(i_out, 65182, "DC and matrix, I");
+  check_value(q_out, 96, "DC and matrix, Q");
+  check(fabs(ideal_i - 66746385.0 / 1024.0) < 1e-9, "unrounded I kept for the ideal model");
+
+  /* 16387 * 4095 + 1793 * 2 = 67108351 rounds to 65535, one more rounds to 65536 and clips */
+  bank.dc = 0x800u;
+  bank.iq_m0 = 1793u << 16 | 16387u;
+  eqr_correct(&bank, 2047, 2, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
+  check(i_out == 65535 && !clipped, "largest I' below the clip is not clipped");
+  bank.iq_m0 = 211u << 16 | 16387u;
+  eqr_correct(&bank, 2047, 17, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
+  check(i_out == 65535 && clipped, "I' of 65536 clips to 65535 and reports it");
+
+  /* -16387 * 4095 - 4099 = -2^26 gives -65536 exactly, 513 less rounds to -65537 and clips */
+  bank.iq_m0 = (uint32_t)(-4099 & 0xFFFF) << 16 | (uint32_t)(-16387 & 0xFFFF);
+  eqr_correct(&bank, 2047, 1, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
+  check(i_out == -65536 && !clipped, "I' of -65536 is not clipped");
+  bank.iq_m0 = (uint32_t)(-4612 & 0xFFFF) << 16 | (uint32_t)(-16387 & 0xFFFF);
+  eqr_correct(&bank, 2047, 1, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
+  check(i_out == -65536 && clipped, "I' of -65537 clips to -65536 and reports it");
 
   bank.dc = 0x08000800u;
   bank.iq_m0 = 0x7FFF7FFFu;
   eqr_correct(&bank, 2047, 2047, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
-  check(i_out == 8191 && clipped, "correction clips to 8191 and reports it");
+  check(i_out == 65535 && clipped, "correction clips to 65535 and reports it");
 }
 
 static void test_discriminator(void) {
@@ -168,9 +218,16 @@ static void test_early(void) {
 static int64_t bench_ts;
 static int frames_on_port[8];
 static int frame_data[8];
+static int constant_input;
+static int constant_i;
 
 static void adc_sample(int64_t ts, int *adc_i, int *adc_q) {
   for (int j = 0; j < 4; j++) {
+    if (constant_input) {
+      adc_i[j] = constant_i;
+      adc_q[j] = 0;
+      continue;
+    }
     uint32_t phi = (uint32_t)((uint64_t)TONE_FREQ * (uint64_t)(4 * ts + j));
     double angle = 2 * EQR_PI * phi / 4294967296.0;
     adc_i[j] = (int)lround(AMPLITUDE * cos(angle));
@@ -213,7 +270,7 @@ static void load_calibration(int early) {
   apb(1, EQR_IQ_M1, 16384u << 16, NULL);
   apb(1, EQR_DELAY, 2, NULL);
   apb(1, EQR_NCO_FREQ(0), TONE_FREQ, NULL);
-  apb(1, EQR_DISC_SHIFT(0), 31, NULL);
+  apb(1, EQR_DISC_SHIFT(0), 20, NULL);
   apb(1, EQR_ROT(0), 16384, NULL);
   apb(1, EQR_B01(0), 32767, NULL);
   apb(1, EQR_E01(0), (uint32_t)(-30000) & 0xFFFFF, NULL);
@@ -280,8 +337,11 @@ static void test_feedback(int early) {
   check_value(ts - last_sample_cycle, 15, "feedback latency in cycles");
 
   uint64_t beat0, beat1, mask0;
-  int iq_tol;
-  check(eqr_model_pop_record(&beat0, &beat1, &mask0, &iq_tol), "record predicted");
+  int iq_tol, ideal_kind;
+  double model_ideal_i, model_ideal_q;
+  check(eqr_model_pop_record(&beat0, &beat1, &mask0, &iq_tol, &ideal_kind, &model_ideal_i,
+                             &model_ideal_q),
+        "record predicted");
   check_value(beat0 & 0xF, 1, "record type");
   check_value((beat0 >> 24) & 3, 1, "record state");
   check_value((beat0 >> 26) & 3, 3, "record confidence");
@@ -292,9 +352,10 @@ static void test_feedback(int early) {
     return;
   }
   check_value(mask0, ~0ull, "record fully checked");
-  check_value(iq_tol, 2, "IQ tolerance");
+  check_value(iq_tol, 0, "IQ compared bit for bit");
+  check_value(ideal_kind, EQR_IDEAL_KNOWN, "ideal IQ known");
 
-  /* Ideal integrated I from the same ADC samples with exact sine and cosine */
+  /* Ideal IQ from the same ADC samples, 16 units per ADC LSB, weight 32767 */
   double sum_i = 0, sum_q = 0;
   for (int64_t n = 4 * (readout + 2); n < 4 * (readout + 2) + 128; n++) {
     int adc_i[4], adc_q[4];
@@ -302,14 +363,16 @@ static void test_feedback(int early) {
     uint32_t phi = (uint32_t)((uint64_t)TONE_FREQ * (uint64_t)n);
     double angle = 2 * EQR_PI * phi / 4294967296.0;
     double x = adc_i[n % 4], y = adc_q[n % 4];
-    sum_i += 32767.0 * 32767.0 * (x * cos(angle) + y * sin(angle));
-    sum_q += 32767.0 * 32767.0 * (y * cos(angle) - x * sin(angle));
+    sum_i += 16.0 * 32767.0 * (x * cos(angle) + y * sin(angle));
+    sum_q += 16.0 * 32767.0 * (y * cos(angle) - x * sin(angle));
   }
-  double scale = ldexp(1.0, -eqr_acc_w() + 32);
+  double scale = ldexp(1.0, -(18 + eqr_window_bits()));
   int32_t iq_i = (int32_t)(beat1 & 0xFFFFFFFF), iq_q = (int32_t)(beat1 >> 32);
   double ideal_i = floor(sum_i * scale + 0.5), ideal_q = floor(sum_q * scale + 0.5);
   printf("  integrated I %d, ideal %.0f; Q %d, ideal %.0f\n", iq_i, ideal_i, iq_q, ideal_q);
-  check(fabs(iq_i - ideal_i) < 1e-4 * fabs(ideal_i), "integrated I within 1e-4 of the ideal sum");
+  check(fabs(iq_i - ideal_i) <= 2 && fabs(iq_q - ideal_q) <= 2, "integrated IQ within 2 LSB of the ideal");
+  check(fabs(model_ideal_i - sum_i * scale) < 1e-6 && fabs(model_ideal_q - sum_q * scale) < 1e-6,
+        "model ideal IQ equals the sum worked here");
   check_value((long long)eqr_m.max_dev_ideal,
               (long long)fmax(fabs(iq_i - ideal_i), fabs(iq_q - ideal_q)),
               "tracked deviation from the ideal model");
@@ -366,11 +429,51 @@ static void test_late_and_timeout(void) {
   check_value(count, 1, "ORDER counter");
 
   uint64_t beat0, beat1, mask0;
-  int iq_tol;
-  check(eqr_model_pop_record(&beat0, &beat1, &mask0, &iq_tol), "null record predicted");
+  int iq_tol, ideal_kind;
+  double ideal_i, ideal_q;
+  check(eqr_model_pop_record(&beat0, &beat1, &mask0, &iq_tol, &ideal_kind, &ideal_i, &ideal_q),
+        "null record predicted");
   check_value((beat0 >> 24) & 3, 3, "null record state NONE");
   check_value((beat0 >> 28) & 0x7FF, EQR_FLAG_ABORTED, "null record flagged ABORTED");
   check_value(beat1, 0, "null record IQ zero");
+  check_value(ideal_kind, EQR_IDEAL_NULL, "null record left out of the ideal check");
+}
+
+/* One ADC LSB on I at F = 0, P = 0 under w = 32767 for MAX_WINDOW cycles */
+static void test_resolution(void) {
+  printf("end to end: one ADC LSB over a full window reads 8 LSB\n");
+  start_from_reset();
+  constant_input = 1;
+  constant_i = 1;
+  apb(1, EQR_IQ_M0, 16384, NULL);
+  apb(1, EQR_IQ_M1, 16384u << 16, NULL);
+  apb(1, EQR_DISC_SHIFT(0), 18, NULL);
+  apb(1, EQR_ROT(0), 16384, NULL);
+  for (int k = 0; k < MAX_WINDOW; k++) write64((int)EQR_KERNEL(0, k), 32767);
+  apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+  run(4);
+
+  uint64_t program[] = {
+      EQR_F_OP(EQR_OP_SETREF) | EQR_F_BASE(2) | EQR_F_T(10),
+      measure(0, MAX_WINDOW),
+      EQR_F_OP(EQR_OP_HALT),
+  };
+  for (int i = 0; i < (int)(sizeof(program) / sizeof(program[0])); i++)
+    write64((int)EQR_PROG(i), program[i]);
+  apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+  run(MAX_WINDOW + 60);
+  constant_input = 0;
+
+  /* D = rnd(4 * 16 * 524287, 19) = 64, IQ = rnd(64 * 32767 * MAX_WINDOW, log2(MAX_WINDOW) + 18) */
+  uint64_t beat0, beat1, mask0;
+  int iq_tol, ideal_kind;
+  double ideal_i, ideal_q;
+  check(eqr_model_pop_record(&beat0, &beat1, &mask0, &iq_tol, &ideal_kind, &ideal_i, &ideal_q),
+        "record predicted");
+  check_value((int32_t)(beat1 & 0xFFFFFFFF), 8, "integrated I");
+  check_value((int32_t)(beat1 >> 32), 0, "integrated Q");
+  check(fabs(ideal_i - 16.0 * 4.0 * 32767.0 / 262144.0) < 1e-9 && fabs(ideal_q) < 1e-9,
+        "ideal IQ 7.9998 LSB");
 }
 
 static void send_peer(int data) {
@@ -452,6 +555,7 @@ int main(void) {
   test_feedback(0);
   test_feedback(1);
   test_late_and_timeout();
+  test_resolution();
   test_link();
   test_registers();
   eqr_model_report();

@@ -93,6 +93,6 @@ void eqr_scn_close(int records_seen, int *checks, int *failures);
 void eqr_scn_capture_header(uint64_t beat);
 void eqr_scn_capture_release(int64_t trigger_ts, int64_t accepted_ts);
 void eqr_scn_record(uint64_t beat0, uint64_t beat1, uint64_t expect0, uint64_t expect1, uint64_t mask0,
-                    int64_t ts);
+                    int ideal_kind, double ideal_i, double ideal_q, int64_t ts);
 
 #endif

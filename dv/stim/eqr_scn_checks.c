@@ -252,7 +252,7 @@ static void finish_disc_saturation(void) {
     const struct saturation_run *settings = &saturation_runs[run];
 
     /* Rebuild z from the 32-bit output, which carries the sum to within half an output LSB */
-    int step = 16 + log2_int(EQR_MAX_WINDOW) - saturation_shift[tone];
+    int step = 18 + log2_int(EQR_MAX_WINDOW) - saturation_shift[tone];
     double z_re = ldexp((double)REC_I(entry->beat1), step);
     double z_im = ldexp((double)REC_Q(entry->beat1), step);
     double z_tol = ldexp(0.5, step) + 1.0;

@@ -159,7 +159,7 @@ static void finish_nco_sweep(void) {
     checkf(clean[1] >= SWEEP_SHOTS / 2, "tone 1 gives %d clean results of %d", clean[1], SWEEP_SHOTS);
 }
 
-/* IQ correction clipping above +8191 */
+/* IQ correction clipping above +65535 */
 #define CLIP_SHOTS 4
 #define GAIN_MAX 32767
 
@@ -170,7 +170,7 @@ static void build_iq_clip_positive(void) {
   stim.p_decay = 0.0;
   load_short(&shape);
 
-  /* With dc = -2048 and every entry near 2.0, I' and Q' sit near 8,192 plus four times the signal */
+  /* With dc = -2048 and every entry near 2.0, I' and Q' sit near 8192 ADC LSB, twice the clip level */
   note("DC offsets of -2048 and a matrix of 2.0, corrected samples clip positive");
   write_reg(EQR_DC, 0x08000800u);
   write_reg(EQR_IQ_M0, pair16(GAIN_MAX, GAIN_MAX));

@@ -246,7 +246,7 @@ void derive_calibration(const struct profile *shape) {
     entry->weight_im = clamp16(UNIT_WEIGHT * sin(-excited_angle));
 
     /* Expected integrated points of the three states */
-    double amplitude = 4.0 * NCO_PEAK * stim.amplitude[tone];
+    double amplitude = 4.0 * SAMPLE_SCALE * stim.amplitude[tone];
     double point_re[3], point_im[3];
     double state_angle[3] = {stim.phase[tone], stim.phase[tone] + M_PI, stim.phase[tone] + M_PI / 2.0};
     double state_scale[3] = {1.0, 1.0, stim.leak_scale};
@@ -465,8 +465,16 @@ int records_of_shot(unsigned shot, const struct seen_record **list, int capacity
   return count;
 }
 
+/* Largest distance of a record's IQ from the ideal one, rounded half up or not, -1 when unknown */
+double ideal_deviation(const struct seen_record *entry, int rounded) {
+  if (entry->ideal_kind != EQR_IDEAL_KNOWN) return -1.0;
+  double ideal_i = rounded ? floor(entry->ideal_i + 0.5) : entry->ideal_i;
+  double ideal_q = rounded ? floor(entry->ideal_q + 0.5) : entry->ideal_q;
+  return fmax(fabs(REC_I(entry->beat1) - ideal_i), fabs(REC_Q(entry->beat1) - ideal_q));
+}
+
 void eqr_scn_record(uint64_t beat0, uint64_t beat1, uint64_t expect0, uint64_t expect1, uint64_t mask0,
-                    int64_t ts) {
+                    int ideal_kind, double ideal_i, double ideal_q, int64_t ts) {
   if (record_count == record_capacity) {
     record_capacity = record_capacity ? 2 * record_capacity : 4096;
     records = realloc(records, (size_t)record_capacity * sizeof *records);
@@ -475,7 +483,8 @@ void eqr_scn_record(uint64_t beat0, uint64_t beat1, uint64_t expect0, uint64_t e
       exit(1);
     }
   }
-  records[record_count++] = (struct seen_record){beat0, beat1, expect0, expect1, mask0, ts};
+  records[record_count++] =
+      (struct seen_record){beat0, beat1, expect0, expect1, mask0, ideal_kind, ideal_i, ideal_q, ts};
 }
 
 /* Op list engine */

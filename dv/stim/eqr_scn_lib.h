@@ -18,7 +18,7 @@
 #define SPEC_LATENCY 15
 #define LATENCY_LIMIT 16
 #define RESULT_DELAY 12
-#define NCO_PEAK 32767.0
+#define SAMPLE_SCALE 16.0
 #define UNIT_WEIGHT 16384.0
 #define TARGET_RADIUS 24000.0
 
@@ -85,6 +85,9 @@ struct seen_record {
   uint64_t expect0;
   uint64_t expect1;
   uint64_t mask0;
+  int ideal_kind;
+  double ideal_i;
+  double ideal_q;
   int64_t ts;
 };
 
@@ -193,6 +196,7 @@ int seen_trigger_count(void);
 const struct eqr_stim_trigger_seen *seen_trigger_at(int index);
 int seen_triggers_on(int channel, int waveform, int64_t *first_ts);
 int records_of_shot(unsigned shot, const struct seen_record **list, int capacity);
+double ideal_deviation(const struct seen_record *entry, int rounded);
 void capture_log_clear(void);
 int capture_packets_of(unsigned shot);
 

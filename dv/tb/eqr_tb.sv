@@ -378,9 +378,7 @@ module eqr_tb;
     apb.accesses = 0;
     triggers.compared = 0;
     frames.compared = 0;
-    board.records = 0;
-    board.compared = 0;
-    board.largest_deviation = 0;
+    board.clear_counts();
     sink.beats = 0;
     sink.stalls = 0;
     sink.ready_percent = 100;
@@ -432,11 +430,20 @@ module eqr_tb;
     eqr_tb_log::info(
         $sformatf("%0d triggers and %0d link frames compared", triggers.compared, frames.compared));
     eqr_tb_log::info($sformatf(
-                     "%0d records compared, largest IQ difference %0d LSB, %0d stream beats, %0d stalls",
+                     "%0d records compared, largest IQ difference from the bit-true model %0d LSB, %0d stream beats, %0d stalls",
                      board.compared,
                      board.largest_deviation,
                      sink.beats,
                      sink.stalls
+                     ));
+    eqr_tb_log::info($sformatf(
+                     "largest deviation from the ideal model %0d LSB (%.3f unrounded) over %0d records, %0d flagged, %0d null, %0d not followed by the model",
+                     board.ideal_largest,
+                     board.ideal_largest_unrounded,
+                     board.ideal_checked,
+                     board.ideal_flagged,
+                     board.ideal_null,
+                     board.ideal_unknown
                      ));
     eqr_model_report();
     eqr_scn_close(board.records, scenario_checks, scenario_failures);

@@ -23,6 +23,9 @@ package eqr_tb_pkg;
     input longint unsigned expect0,
     input longint unsigned expect1,
     input longint unsigned mask0,
+    input int ideal_kind,
+    input real ideal_i,
+    input real ideal_q,
     input longint ts
   );
   import "DPI-C" function void eqr_scn_capture_header(input longint unsigned beat);
@@ -83,7 +86,10 @@ package eqr_tb_pkg;
     output longint unsigned beat0,
     output longint unsigned beat1,
     output longint unsigned mask0,
-    output int iq_tol
+    output int iq_tol,
+    output int ideal_kind,
+    output real ideal_i,
+    output real ideal_q
   );
   import "DPI-C" function int eqr_model_pop_capture(
     output longint unsigned beat,
@@ -118,6 +124,11 @@ package eqr_tb_pkg;
   localparam int OP_WAIT_HALT = 7;
   localparam int OP_DRAIN = 8;
   localparam int OP_SINK_HOLD = 9;
+
+  // What the model knows of a record's ideal IQ
+  localparam int IDEAL_KNOWN = 0;
+  localparam int IDEAL_NULL = 1;
+  localparam int IDEAL_UNKNOWN = 2;
 
   localparam int PRINT_LIMIT = 25;
 

@@ -10,6 +10,9 @@ package eqr_tb_scoreboard_pkg;
     logic [63:0] beat1;
     logic [63:0] mask0;
     int tolerance;
+    int ideal_kind;
+    real ideal_i;
+    real ideal_q;
   } eqr_tb_expected_record_t;
 
   class eqr_tb_scoreboard;
@@ -22,10 +25,32 @@ package eqr_tb_scoreboard_pkg;
     int largest_deviation;
     int unmatched_age;
 
+    // Integrated IQ against the ideal model
+    int ideal_checked;
+    int ideal_flagged;
+    int ideal_null;
+    int ideal_unknown;
+    int ideal_largest;
+    real ideal_largest_unrounded;
+
     localparam int UNMATCHED_LIMIT = 4000;
+    localparam int PRECISION_LIMIT = 2;
+    localparam logic [10:0] PRECISION_EXEMPT = 11'h00D;
 
     function new(int num_tones);
       this.num_tones = num_tones;
+    endfunction
+
+    function void clear_counts();
+      records = 0;
+      compared = 0;
+      largest_deviation = 0;
+      ideal_checked = 0;
+      ideal_flagged = 0;
+      ideal_null = 0;
+      ideal_unknown = 0;
+      ideal_largest = 0;
+      ideal_largest_unrounded = 0.0;
     endfunction
 
     function void flush();
@@ -64,10 +89,74 @@ package eqr_tb_scoreboard_pkg;
       return difference > 64'sd1000000000 ? 1000000000 : int'(difference);
     endfunction
 
+    // Round half up, as the ideal output is defined
+    function longint round_half_up(real value);
+      return longint'($floor(value + 0.5));
+    endfunction
+
+    function real real_deviation(logic [31:0] seen_value, real ideal_value);
+      real difference;
+      difference = real'($signed(seen_value)) - ideal_value;
+      return difference < 0.0 ? -difference : difference;
+    endfunction
+
+    // Unflagged records must lie within the specification's bound of the ideal result
+    function void compare_ideal(eqr_tb_record_t record, eqr_tb_expected_record_t item);
+      longint rounded_i;
+      longint rounded_q;
+      longint error_i;
+      longint error_q;
+      longint error;
+      real unrounded;
+      if (item.ideal_kind == IDEAL_NULL) begin
+        ideal_null++;
+        return;
+      end
+      if ((record.beat0[38:28] & PRECISION_EXEMPT) != 11'h0) begin
+        ideal_flagged++;
+        return;
+      end
+      if (item.ideal_kind != IDEAL_KNOWN) begin
+        ideal_unknown++;
+        return;
+      end
+
+      rounded_i = round_half_up(item.ideal_i);
+      rounded_q = round_half_up(item.ideal_q);
+      error_i   = longint'($signed(record.beat1[31:0])) - rounded_i;
+      error_q   = longint'($signed(record.beat1[63:32])) - rounded_q;
+      if (error_i < 0) error_i = -error_i;
+      if (error_q < 0) error_q = -error_q;
+      error = error_i > error_q ? error_i : error_q;
+      unrounded = real_deviation(record.beat1[31:0], item.ideal_i);
+      if (real_deviation(record.beat1[63:32], item.ideal_q) > unrounded)
+        unrounded = real_deviation(record.beat1[63:32], item.ideal_q);
+
+      ideal_checked++;
+      if (error > longint'(ideal_largest))
+        ideal_largest = error > 64'sd1000000000 ? 1000000000 : int'(error);
+      if (unrounded > ideal_largest_unrounded) ideal_largest_unrounded = unrounded;
+      if (error > longint'(PRECISION_LIMIT))
+        eqr_tb_log::error($sformatf(
+                          "record 0x%016h IQ (%0d, %0d), ideal (%.3f, %.3f), more than %0d LSB apart",
+                          record.beat0,
+                          $signed(
+                              record.beat1[31:0]
+                          ),
+                          $signed(
+                              record.beat1[63:32]
+                          ),
+                          item.ideal_i,
+                          item.ideal_q,
+                          PRECISION_LIMIT
+                          ));
+    endfunction
+
     function void compare(eqr_tb_record_t record, eqr_tb_expected_record_t item, longint now);
       int error_i;
       int error_q;
-      eqr_scn_record(record.beat0, record.beat1, item.beat0, item.beat1, item.mask0, now);
+      eqr_scn_record(record.beat0, record.beat1, item.beat0, item.beat1, item.mask0,
+                     item.ideal_kind, item.ideal_i, item.ideal_q, now);
       error_i = deviation(record.beat1[31:0], item.beat1[31:0]);
       error_q = deviation(record.beat1[63:32], item.beat1[63:32]);
       compared++;
@@ -80,6 +169,7 @@ package eqr_tb_scoreboard_pkg;
                           item.beat0,
                           item.mask0
                           ));
+      compare_ideal(record, item);
       if (error_i > item.tolerance || error_q > item.tolerance)
         eqr_tb_log::error($sformatf(
                           "record 0x%016h IQ (%0d, %0d), expected (%0d, %0d) within %0d",
@@ -110,7 +200,7 @@ package eqr_tb_scoreboard_pkg;
 
       // Collect predictions
       while (eqr_model_pop_record(
-          beat0, beat1, mask0, item.tolerance
+          beat0, beat1, mask0, item.tolerance, item.ideal_kind, item.ideal_i, item.ideal_q
       ) != 0) begin
         item.beat0 = beat0;
         item.beat1 = beat1;
