@@ -159,6 +159,60 @@ static void test_correction(void) {
   check(i_out == 65535 && clipped, "correction clips to 65535 and reports it");
 }
 
+/* Constant sample at F = 0 over a full window, bit-true against the ideal arithmetic */
+static void test_precision_bound(void) {
+  printf("datapath: constant full-scale samples over a full window against the ideal result\n");
+  /* Raw I and Q, DC I and Q, then m00, m01, m10, m11 */
+  static const int front[][8] = {{2047, 2047, 0, 0, 32752, 0, 0, 32752},
+                                 {2047, -2048, -2048, 952, 16387, -1, -16388, 0},
+                                 {2047, 2047, 0, 0, 16384, 0, 0, 16384},
+                                 {-2048, -2048, 0, 0, 16384, 0, 0, 16384},
+                                 {1, 0, 0, 0, 16384, 0, 0, 16384}};
+  static const int weight[][2] = {{-32768, -32768}, {32767, -32768}, {32767, 0}, {23170, -23170}};
+  int bits = eqr_window_bits();
+  double largest = 0, largest_unrounded = 0;
+
+  for (int sample = 0; sample < 5; sample++) {
+    const int *f = front[sample];
+    struct cal_bank bank;
+    memset(&bank, 0, sizeof(bank));
+    bank.dc = (uint32_t)(f[2] & 0xFFF) | (uint32_t)(f[3] & 0xFFF) << 16;
+    bank.iq_m0 = (uint32_t)(f[4] & 0xFFFF) | (uint32_t)(f[5] & 0xFFFF) << 16;
+    bank.iq_m1 = (uint32_t)(f[6] & 0xFFFF) | (uint32_t)(f[7] & 0xFFFF) << 16;
+    int corr_i, corr_q, clipped;
+    double ideal_i, ideal_q;
+    eqr_correct(&bank, f[0], f[1], &corr_i, &corr_q, &clipped, &ideal_i, &ideal_q);
+    if (clipped) {
+      check(0, "precision sample set clips");
+      continue;
+    }
+
+    for (uint32_t step = 0; step < 70000; step++) {
+      uint32_t phase = step * 61357u + (step & 7) * 128u;
+      int s, c;
+      eqr_nco(phase, &s, &c);
+      int64_t d_re = eqr_rnd(4 * ((int64_t)corr_i * c + (int64_t)corr_q * s), D_SHIFT);
+      int64_t d_im = eqr_rnd(4 * ((int64_t)corr_q * c - (int64_t)corr_i * s), D_SHIFT);
+      double angle = 2 * EQR_PI * ldexp((double)phase, -32);
+      double mix_re = 4 * (ideal_i * cos(angle) + ideal_q * sin(angle));
+      double mix_im = 4 * (ideal_q * cos(angle) - ideal_i * sin(angle));
+      for (int w = 0; w < 4; w++) {
+        int64_t w_re = weight[w][0], w_im = weight[w][1];
+        int64_t iq_re = eqr_rnd((w_re * d_re - w_im * d_im) << bits, bits + 18);
+        int64_t iq_im = eqr_rnd((w_re * d_im + w_im * d_re) << bits, bits + 18);
+        double exact_re = ldexp(w_re * mix_re - w_im * mix_im, -18);
+        double exact_im = ldexp(w_re * mix_im + w_im * mix_re, -18);
+        largest = fmax(largest, fmax(fabs(iq_re - floor(exact_re + 0.5)), fabs(iq_im - floor(exact_im + 0.5))));
+        largest_unrounded = fmax(largest_unrounded, fmax(fabs(iq_re - exact_re), fabs(iq_im - exact_im)));
+      }
+    }
+  }
+  printf("  datapath: largest deviation %.0f LSB, %.3f LSB before the output rounding of the ideal\n", largest,
+         largest_unrounded);
+  check(largest <= 2, "bit-true IQ within 2 LSB of the ideal result");
+  check(largest_unrounded <= 1.77, "bit-true IQ within 1.77 LSB of the unrounded ideal result");
+}
+
 static void test_discriminator(void) {
   printf("discriminator: hand-worked case\n");
   struct tone_cal tc;
@@ -550,6 +604,7 @@ int main(void) {
   test_rounding();
   test_nco();
   test_correction();
+  test_precision_bound();
   test_discriminator();
   test_early();
   test_feedback(0);
