@@ -48,7 +48,7 @@ struct matrix_run {
   int clip_dc_i, clip_dc_q;
 };
 
-/* The clipping offsets alone put I' near 8,070 LSB, so the signal takes it over 8,191 now and then */
+/* The clipping offsets alone put I' near 8,070 ADC LSB, beyond the clip at 4,096 */
 static const struct matrix_run matrix_runs[] = {
     {-1, 37, -53, -2048, 2047},
     {1, -41, 29, -2048, -2048},
