@@ -262,6 +262,10 @@ static void test_early(void) {
   check_value(eqr_early_compare((1000 << 4) - 1, -5, 1000, 4), -1, "below hi undecided");
   check_value(eqr_early_compare(-5 * 16, -5, 1000, 4), 0, "at lo decides 0");
   check_value(eqr_early_compare(-5 * 16 + 1, -5, 1000, 4), -1, "above lo undecided");
+  check_value(eqr_early_compare(0, -1, 0, 63), 1, "shift 63: 0 >= 0 * 2^63 decides 1");
+  check_value(eqr_early_compare(-5, 0, 1, 63), 0, "shift 63: -5 <= 0 decides 0");
+  check_value(eqr_early_compare(1LL << 44, -1, 1, 63), -1, "shift 63: 2^44 lies between -2^63 and 2^63");
+  check_value(eqr_early_compare(-(1LL << 44), -1, 1, 63), -1, "shift 63: -2^44 above -2^63 is undecided");
 }
 
 /* Bench stand-in for the end-to-end cases */
