@@ -153,6 +153,8 @@ struct window {
   int64_t trig_time;
   int64_t n0;
   int64_t arm_tick;
+  int64_t queue_ready;
+  int64_t queue_left;
   int status;
   unsigned null_cause;
   int64_t pos;
@@ -276,6 +278,8 @@ struct model {
   int64_t exec_tick;
   int wait_started;
   int64_t wait_start_tick;
+  unsigned wait_hold_pc;
+  int64_t wait_hold_until;
   int64_t stop_tick;
   int64_t tref_load_tick;
   int64_t last_irq_tick;
@@ -377,7 +381,6 @@ void eqr_seq_start(int64_t tick);
 void eqr_seq_stop(int64_t tick);
 void eqr_seq_cycle(void);
 void eqr_seq_jump(int64_t previous_ts);
-void eqr_seq_timebase(void);
 void eqr_seq_slot_write(int tone, uint16_t shot, int state, unsigned flags, int uncertain);
 void eqr_trig_issue(void);
 

@@ -45,6 +45,7 @@ void eqr_seq_reset(void) {
   eqr_m.abort_pc = 0;
   eqr_m.exec_tick = 0;
   eqr_m.wait_started = 0;
+  eqr_m.wait_hold_until = -1;
   eqr_m.stop_tick = -1;
   eqr_m.tref_load_tick = -1;
   memset(eqr_m.reg, 0, sizeof(eqr_m.reg));
@@ -112,10 +113,10 @@ void eqr_trig_issue(void) {
 }
 
 /* Abort, stop and start */
-static void abort_program(int cause) {
+static void abort_at(int cause, unsigned pc) {
   eqr_m.seq_state = SEQ_ABORTED;
   eqr_m.cause = cause;
-  eqr_m.abort_pc = eqr_m.pc;
+  eqr_m.abort_pc = pc;
   eqr_m.wait_started = 0;
   eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
   eqr_event(eqr_m.tick, -1, 0, IRQ_ABORT, 0);
@@ -123,6 +124,19 @@ static void abort_program(int cause) {
   if (cause == CAUSE_LATE) eqr_event(eqr_m.tick, ERR_LATE, 1, IRQ_ERROR, 0);
   if (cause == CAUSE_ORDER) eqr_event(eqr_m.tick, ERR_ORDER, 1, IRQ_ERROR, 0);
   discard_triggers(eqr_m.ts + 1, 0);
+}
+
+static void abort_program(int cause) { abort_at(cause, eqr_m.pc); }
+
+/* A WAIT holds the execute stage until its successor enters it */
+static unsigned stage_pc(void) {
+  if (eqr_m.tick < eqr_m.exec_tick && eqr_m.tick < eqr_m.wait_hold_until) return eqr_m.wait_hold_pc;
+  return eqr_m.pc;
+}
+
+static void hold_wait(unsigned wait_pc, int64_t successor_tick) {
+  eqr_m.wait_hold_pc = wait_pc;
+  eqr_m.wait_hold_until = successor_tick;
 }
 
 void eqr_seq_start(int64_t tick) {
@@ -134,6 +148,7 @@ void eqr_seq_start(int64_t tick) {
   eqr_m.exec_tick = tick + 3;
   eqr_m.tref_load_tick = tick + 1;
   eqr_m.wait_started = 0;
+  eqr_m.wait_hold_until = -1;
   eqr_m.stop_tick = -1;
   memset(eqr_m.reg, 0, sizeof(eqr_m.reg));
   memset(eqr_m.rep, 0, sizeof(eqr_m.rep));
@@ -204,7 +219,7 @@ static int measure_valid(uint64_t inst) {
   return tones != 0 && (tones >> NUM_TONES) == 0 && length >= 32 && length <= MAX_WINDOW;
 }
 
-static void measure_arm(uint64_t inst, int with_trigger, unsigned null_cause) {
+static void measure_arm(uint64_t inst) {
   unsigned tones = F_TONES(inst);
   uint16_t shot = eqr_m.next_shot;
   int64_t time = trig_time(inst);
@@ -225,10 +240,7 @@ static void measure_arm(uint64_t inst, int with_trigger, unsigned null_cause) {
 
   int window = eqr_window_arm(time, (int)F_OFFSET(inst), (int)F_LENGTH(inst), tones,
                               (int)F_CAPTURE(inst), shot);
-  if (with_trigger)
-    schedule(time, (int)F_CHANNEL(inst), (int)F_WAVEFORM(inst), (int)F_OFFSET(inst), window);
-  else if (window >= 0)
-    eqr_window_discard(window, null_cause);
+  schedule(time, (int)F_CHANNEL(inst), (int)F_WAVEFORM(inst), (int)F_OFFSET(inst), window);
 }
 
 static void do_measure(uint64_t inst) {
@@ -247,7 +259,7 @@ static void do_measure(uint64_t inst) {
     return;
   }
   if (outcome < 0) return;
-  measure_arm(inst, 1, 0);
+  measure_arm(inst);
   advance(NEXT_PC(eqr_m.pc), eqr_m.tick + 1);
 }
 
@@ -382,13 +394,18 @@ static void do_wait(uint64_t inst) {
 
   int complete = F_PEER_MODE(inst) ? wait_peer(inst) : wait_tones(inst);
   int64_t start = eqr_m.wait_start_tick;
+  unsigned wait_pc = eqr_m.pc;
 
   if (complete) {
     eqr_m.wait_started = 0;
-    unsigned next = NEXT_PC(eqr_m.pc);
-    if (OP(eqr_m.prog[next]) == OP_BRANCH) {
+    unsigned next = NEXT_PC(wait_pc);
+
+    /* The word after the WAIT is decoded from a register only from the WAIT's second cycle on, so a
+       WAIT that completes at once leaves its BRANCH to run as an ordinary instruction */
+    if (OP(eqr_m.prog[next]) == OP_BRANCH && eqr_m.tick > start) {
       eqr_m.pc = next;
       do_branch(eqr_m.prog[next], start);
+      if (eqr_m.seq_state == SEQ_RUNNING) hold_wait(wait_pc, eqr_m.exec_tick);
     } else {
       advance(next, eqr_m.tick + 1);
     }
@@ -399,6 +416,7 @@ static void do_wait(uint64_t inst) {
     eqr_m.wait_started = 0;
     eqr_m.timeouts++;
     advance(F_TIMEOUT_TARGET(inst), start + (int64_t)F_T(inst) + 2);
+    hold_wait(wait_pc, eqr_m.exec_tick);
     return;
   }
   eqr_m.exec_tick = eqr_m.tick + 1;
@@ -507,19 +525,31 @@ static void execute(void) {
   }
 }
 
+/* Jump discard and abort, after the instruction of this cycle */
+static void timebase_abort(unsigned pc) {
+  eqr_windows_timebase();
+  discard_triggers(0, 1);
+  if (eqr_m.seq_state == SEQ_RUNNING) abort_at(CAUSE_TIMEBASE, pc);
+}
+
 void eqr_seq_cycle(void) {
   if (eqr_m.tick == eqr_m.tref_load_tick) {
     eqr_m.tref = eqr_m.rtime = eqr_m.ts;
     eqr_m.tref_load_tick = -1;
   }
 
+  unsigned pc = stage_pc();
   if (eqr_m.seq_state == SEQ_RUNNING && eqr_m.tick >= eqr_m.exec_tick) execute();
+
+  /* Apply a jump two cycles late, after this cycle's instruction */
+  if (eqr_m.tick == eqr_m.jump_ticks[0] + 2 || eqr_m.tick == eqr_m.jump_ticks[1] + 2) timebase_abort(pc);
 
   /* The stop acts after this cycle's instruction, so an abort in the same cycle wins */
   if (eqr_m.tick == eqr_m.stop_tick) {
     eqr_m.stop_tick = -1;
     if (eqr_m.seq_state == SEQ_RUNNING) {
       eqr_m.seq_state = SEQ_STOPPED;
+      eqr_m.pc = pc;
       eqr_m.wait_started = 0;
       eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
       eqr_event(eqr_m.tick, -1, 0, IRQ_STOPPED, 0);
@@ -536,15 +566,4 @@ void eqr_seq_jump(int64_t previous_ts) {
     if (eqr_m.trig_queue[i].time != leaving) eqr_m.trig_queue[kept++] = eqr_m.trig_queue[i];
   eqr_m.trig_count = kept;
   discard_triggers(0, 1);
-}
-
-/* Discard and abort two cycles after the jump, where a MEASURE of that cycle meets them */
-void eqr_seq_timebase(void) {
-  discard_triggers(0, 1);
-
-  if (eqr_m.seq_state != SEQ_RUNNING) return;
-  if (eqr_m.tick >= eqr_m.exec_tick && OP(eqr_m.prog[eqr_m.pc]) == OP_MEASURE &&
-      measure_valid(eqr_m.prog[eqr_m.pc]))
-    measure_arm(eqr_m.prog[eqr_m.pc], 0, FLAG_TIMEBASE);
-  abort_program(CAUSE_TIMEBASE);
 }

@@ -27,8 +27,11 @@ static int tone_count(unsigned tones) {
   for (int var##_i = 0, var = eqr_m.win_head; var##_i < eqr_m.win_count;          \
        var##_i++, var = (eqr_m.win_head + var##_i) % WINDOW_LIST)
 
+static int64_t queue_last_left;
+
 void eqr_windows_reset(void) {
   memset(eqr_m.windows, 0, sizeof(eqr_m.windows));
+  queue_last_left = -1;
   eqr_m.win_head = 0;
   eqr_m.win_count = 0;
   eqr_m.open_window = -1;
@@ -106,12 +109,18 @@ static void account_result(struct window *w, int tone, int64_t slot_tick) {
     eqr_event(slot_tick, ERR_GUARD, 1, IRQ_ERROR, 0);
 }
 
+/* A null window leaves the window queue at the head, 3 cycles after its MEASURE at the earliest */
+static int64_t retire_tick(const struct window *w) {
+  return w->arm_tick + 3 > eqr_m.tick + 1 ? w->arm_tick + 3 : eqr_m.tick + 1;
+}
+
 /* Retire a window with zero IQ and its cause */
 static void make_null(int index, unsigned cause) {
   struct window *w = eqr_window_at(index);
   if (eqr_m.open_window == index) eqr_m.open_window = -1;
   w->status = WIN_NULL;
   w->null_cause = cause;
+  w->queue_ready = cause == FLAG_COLLISION ? eqr_m.tick + (w->n0 / 4 + 1 - eqr_m.ts) : retire_tick(w);
   w->null_waiting = 1;
   eqr_m.null_waiting++;
   for (int t = 0; t < NUM_TONES; t++) {
@@ -149,6 +158,8 @@ int eqr_window_arm(int64_t trig_time, int offset, int length, unsigned tones, in
   w->arm_tick = eqr_m.tick;
   w->n0 = 4 * (trig_time + (eqr_m.active.delay & 0xFF)) + offset + ((eqr_m.active.delay >> 8) & 3);
   w->status = WIN_QUEUED;
+  w->queue_ready = INT64_MAX;
+  w->queue_left = -1;
   w->results_left = tone_count(tones);
   w->cal_uncertain = eqr_m.swap_apply_tick >= eqr_m.tick - 2 && eqr_m.swap_apply_tick >= 0;
   eqr_m.win_count++;
@@ -168,18 +179,35 @@ void eqr_window_discard(int index, unsigned cause) {
 void eqr_windows_timebase(void) {
   FOR_WINDOWS(index) {
     struct window *w = eqr_window_at(index);
+    if (w->queue_left < 0 && w->status == WIN_NULL) w->queue_ready = retire_tick(w);
     if (w->status == WIN_QUEUED) make_null(index, FLAG_TIMEBASE);
     if (w->status == WIN_OPEN) w->run_flags |= FLAG_TIMEBASE;
   }
   eqr_m.prev_end_valid = 0;
 }
 
+/* Window queue entries taken, counting one that leaves in this cycle */
 int eqr_windows_queued(void) {
   int count = 0;
   FOR_WINDOWS(index) {
-    if (eqr_window_at(index)->status == WIN_QUEUED) count++;
+    struct window *w = eqr_window_at(index);
+    if (w->queue_left < 0 || w->queue_left >= eqr_m.tick) count++;
   }
   return count;
+}
+
+/* Let the head of the window queue leave, one window per cycle */
+static void window_queue_tick(void) {
+  FOR_WINDOWS(index) {
+    struct window *w = eqr_window_at(index);
+    if (w->queue_left >= 0) continue;
+    int64_t head_since = w->arm_tick + 1 > queue_last_left + 1 ? w->arm_tick + 1 : queue_last_left + 1;
+    if (eqr_m.tick >= head_since && eqr_m.tick >= w->queue_ready) {
+      w->queue_left = eqr_m.tick;
+      queue_last_left = eqr_m.tick;
+    }
+    return;
+  }
 }
 
 int eqr_windows_in_flight(void) {
@@ -398,6 +426,7 @@ void eqr_adc_cycle(int adc_valid, const int *adc_i, const int *adc_q, int adc_ov
         if (w->n0 < n) fprintf(stderr, "model: window of shot %u opens late\n", w->shot);
         w->status = WIN_OPEN;
         w->open_tick = eqr_m.tick;
+        w->queue_ready = eqr_m.tick + 1;
         if (eqr_m.last_jump_tick >= 0 && eqr_m.tick - eqr_m.last_jump_tick <= 8)
           w->run_flags |= FLAG_TIMEBASE;
         eqr_m.open_window = index;
@@ -416,6 +445,8 @@ void eqr_adc_cycle(int adc_valid, const int *adc_i, const int *adc_q, int adc_ov
 
 /* Deliver results that reach the slots on this tick */
 void eqr_windows_tick(void) {
+  window_queue_tick();
+
   for (int i = 0; i < eqr_m.pending_count;) {
     struct pending *p = &eqr_m.pending[i];
     if (p->tick > eqr_m.tick) {
@@ -448,7 +479,7 @@ void eqr_windows_tick(void) {
   /* Drop windows that are finished and fully sent */
   while (eqr_m.win_count > 0) {
     struct window *w = eqr_window_at(eqr_m.win_head);
-    if (w->status == WIN_QUEUED || w->status == WIN_OPEN) break;
+    if (w->status == WIN_QUEUED || w->status == WIN_OPEN || w->queue_left < 0) break;
     if (w->delivered < tone_count(w->tones) || w->popped < tone_count(w->tones)) break;
     eqr_m.win_head = (eqr_m.win_head + 1) % WINDOW_LIST;
     eqr_m.win_count--;

@@ -422,6 +422,302 @@ static void test_link(void) {
   check_value(count, 2, "lost frames counted");
 }
 
+/* Sequencer timing and queue release */
+#define MARK_CHANNEL 7
+#define JUMP_TS 100
+
+static void load_words(const uint64_t *words, int count) {
+  for (int i = 0; i < count; i++) write64((int)EQR_PROG(i), words[i]);
+}
+
+/* Start the program and return the timestamp of the cycle in which the START write completes */
+static int64_t start_program(unsigned pc) {
+  apb(1, EQR_START_PC, pc, NULL);
+  int64_t start_ts = bench_ts - 1;
+  apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+  return start_ts;
+}
+
+/* Time of the first predicted trigger on a channel, -1 if none */
+static int64_t trigger_on(int channel) {
+  int64_t ts, found = -1;
+  int seen_channel, waveform, offset;
+  while (eqr_model_pop_trigger(&ts, &seen_channel, &waveform, &offset))
+    if (seen_channel == channel && found < 0) found = ts;
+  return found;
+}
+
+static uint32_t read_status(void) {
+  uint32_t status;
+  apb(0, EQR_STATUS, 0, &status);
+  return status;
+}
+
+static void check_abort(uint32_t status, unsigned cause, unsigned pc, const char *what) {
+  char text[160];
+  snprintf(text, sizeof(text), "%s: aborted, cause %u, PC %u (STATUS 0x%05x)", what, cause, pc, status);
+  check((status & 3) == EQR_STATE_ABORTED && ((status >> 4) & 15) == cause && ((status >> 8) & 0x3FF) == pc,
+        text);
+}
+
+static uint64_t op_word(unsigned op) { return EQR_F_OP(op); }
+
+static uint64_t trig_tref(int channel, int t) { return EQR_F_OP(EQR_OP_TRIG) | EQR_F_CHANNEL(channel) | EQR_F_T(t); }
+
+static uint64_t waituntil(int t) { return EQR_F_OP(EQR_OP_WAITUNTIL) | EQR_F_T(t); }
+
+static uint64_t setref_now(int t) { return EQR_F_OP(EQR_OP_SETREF) | EQR_F_BASE(2) | EQR_F_T(t); }
+
+static uint64_t set_reg(int reg, int imm) { return EQR_F_OP(EQR_OP_SET) | EQR_F_REG(reg) | EQR_F_IMM(imm); }
+
+static uint64_t wait_tone(int timeout, int target) {
+  return EQR_F_OP(EQR_OP_WAIT) | EQR_F_REG(0) | EQR_F_TONES(1) | EQR_F_TIMEOUT_TARGET(target) | EQR_F_T(timeout);
+}
+
+/* WAIT start and completion, BRANCH successor and minimum TRIG offset */
+struct wait_case {
+  int waituntil;
+  int value;
+  int offset;
+  int expect;
+  const char *title;
+};
+
+/* TREF is start + 13, the window's last ADC cycle start + 46 and its result is in the slot at start + 58 */
+static const struct wait_case wait_cases[] = {
+    {60, 0, 4, 78, "WAIT done at once, BRANCH falls through, TRIG at RTIME + 4"},
+    {60, 0, 3, -5, "WAIT done at once, BRANCH falls through, TRIG at RTIME + 3 is late"},
+    {60, 1, 5, 79, "WAIT done at once, BRANCH taken, TRIG at RTIME + 5"},
+    {60, 1, 4, -7, "WAIT done at once, BRANCH taken, TRIG at RTIME + 4 is late"},
+    {43, 1, 6, 64, "WAIT done 1 cycle after its start, TRIG at RTIME + 6"},
+    {42, 0, 5, 63, "WAIT done 2 cycles after its start, TRIG at RTIME + 5"},
+    {42, 0, 4, -5, "WAIT done 2 cycles after its start, TRIG at RTIME + 4 is late"},
+    {41, 1, 4, 62, "WAIT done 3 cycles after its start, TRIG at RTIME + 4"},
+    {40, 0, 3, 61, "WAIT done 4 cycles after its start, TRIG at RTIME + 3"},
+};
+
+static void test_wait_timing(void) {
+  printf("sequencer: WAIT and BRANCH successor timing\n");
+  for (int c = 0; c < (int)(sizeof(wait_cases) / sizeof(wait_cases[0])); c++) {
+    const struct wait_case *wc = &wait_cases[c];
+    start_from_reset();
+    load_calibration(0);
+    uint64_t program[] = {
+        setref_now(10),
+        measure(0, 32),
+        waituntil(wc->waituntil),
+        wait_tone(100, 9),
+        EQR_F_OP(EQR_OP_BRANCH) | EQR_F_VALUE(wc->value) | EQR_F_MASK(1) | EQR_F_POLICY_TARGET(9) |
+            EQR_F_TAKEN_TARGET(7),
+        trig_rtime(2, wc->offset),
+        op_word(EQR_OP_HALT),
+        trig_rtime(3, wc->offset),
+        op_word(EQR_OP_HALT),
+        EQR_F_OP(EQR_OP_IRQ) | EQR_F_CODE(0x7E),
+        op_word(EQR_OP_HALT),
+    };
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    int64_t start_ts = start_program(0);
+    run(120);
+
+    int channel = wc->value ? 3 : 2;
+    int64_t fired = trigger_on(channel);
+    uint32_t status = read_status();
+    char text[160];
+    if (wc->expect > 0) {
+      snprintf(text, sizeof(text), "%s: trigger at start + %d", wc->title, wc->expect);
+      check_value(fired - start_ts, wc->expect, text);
+      check_value(status & 3, EQR_STATE_HALTED, "program halted");
+    } else {
+      check(fired < 0, "no dependent trigger");
+      check_abort(status, EQR_ABORT_LATE, (unsigned)-wc->expect, wc->title);
+    }
+  }
+}
+
+/* Sixteen triggers 3 cycles apart from TREF + 40, then the TRIG under test */
+static int64_t queue_program(int last_t) {
+  uint64_t program[24];
+  int count = 0;
+  program[count++] = setref_now(0);
+  for (int entry = 0; entry < 16; entry++) program[count++] = trig_tref(1, 40 + 3 * entry);
+  program[count++] = trig_tref(2, last_t);
+  program[count++] = setref_now(0);
+  program[count++] = waituntil(100);
+  program[count++] = trig_tref(MARK_CHANNEL, 110);
+  program[count++] = op_word(EQR_OP_HALT);
+  load_words(program, count);
+  return start_program(0);
+}
+
+static void test_trigger_queue(void) {
+  printf("sequencer: trigger queue entry release\n");
+
+  /* TREF is start + 3 and the first queued trigger is due at start + 43 */
+  start_from_reset();
+  int64_t start_ts = queue_program(300);
+  run(200);
+  check_value(trigger_on(MARK_CHANNEL) - start_ts, 43 + 1 + 110, "stalled TRIG takes the entry at start + 43");
+
+  start_from_reset();
+  start_ts = queue_program(42);
+  run(200);
+  int64_t fired = trigger_on(2);
+  check_value(fired - start_ts, 45, "stalled TRIG for 2 cycles after the release is accepted");
+  check_value(read_status() & 3, EQR_STATE_HALTED, "program halted");
+
+  start_from_reset();
+  start_ts = queue_program(41);
+  run(200);
+  check(trigger_on(2) < 0, "stalled TRIG for 1 cycle after the release never leaves");
+  check_abort(read_status(), EQR_ABORT_LATE, 17, "stalled TRIG for 1 cycle after the release");
+}
+
+/* Four windows 40 cycles apart from TREF + 100, a WAITUNTIL and the fifth MEASURE */
+static void test_window_queue(void) {
+  printf("sequencer: window queue entry release\n");
+
+  /* TREF is start + 3, the oldest window's first sample is on the port at start + 105, it leaves
+     the queue at start + 106 and its entry is free at start + 107 */
+  static const int arrivals[] = {9, 105, 106, 107};
+  for (int c = 0; c < 4; c++) {
+    start_from_reset();
+    load_calibration(0);
+    uint64_t program[] = {
+        setref_now(0),
+        measure(100, 32),
+        measure(140, 32),
+        measure(180, 32),
+        measure(220, 32),
+        waituntil(arrivals[c] - 4),
+        measure(260, 32),
+        setref_now(0),
+        trig_tref(MARK_CHANNEL, 50),
+        op_word(EQR_OP_HALT),
+    };
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    int64_t start_ts = start_program(0);
+    run(400);
+    char text[160];
+    snprintf(text, sizeof(text), "fifth MEASURE reached at start + %d executes at start + 107", arrivals[c]);
+    check_value(trigger_on(MARK_CHANNEL) - start_ts, 107 + 1 + 50, text);
+  }
+}
+
+/* TIMEBASE abort address: straight code, a SEND, a JUMP bubble and a stalled WAITUNTIL */
+struct jump_case {
+  int abort_at;
+  unsigned pc;
+  int frames;
+  const char *title;
+};
+
+static const struct jump_case jump_cases[] = {
+    {2, 1, 0, "before the first instruction"},
+    {3, 1, 0, "on the first instruction"},
+    {5, 3, 1, "on a SEND, which is sent"},
+    {8, 8, 1, "in the bubble after a JUMP"},
+    {9, 8, 1, "on the JUMP target"},
+    {20, 9, 1, "on a stalled WAITUNTIL"},
+};
+
+static void test_timebase_pc(void) {
+  printf("sequencer: TIMEBASE abort address\n");
+  uint64_t program[] = {
+      op_word(EQR_OP_HALT),
+      set_reg(7, 1),
+      set_reg(7, 2),
+      EQR_F_OP(EQR_OP_SEND) | EQR_F_SEND_IMMEDIATE(1) | EQR_F_SEND_STATE(1),
+      set_reg(7, 3),
+      EQR_F_OP(EQR_OP_JUMP) | EQR_F_TARGET(8),
+      op_word(EQR_OP_HALT),
+      op_word(EQR_OP_HALT),
+      set_reg(7, 4),
+      waituntil(200),
+      op_word(EQR_OP_HALT),
+  };
+  for (int c = 0; c < (int)(sizeof(jump_cases) / sizeof(jump_cases[0])); c++) {
+    const struct jump_case *jc = &jump_cases[c];
+    start_from_reset();
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    apb(1, EQR_START_PC, 1, NULL);
+
+    /* The jump lands 2 cycles before the abort, counted from the cycle of the START write */
+    if (jc->abort_at == 2) {
+      bench_ts = JUMP_TS;
+      run(1);
+      apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+    } else if (jc->abort_at == 3) {
+      bench_ts = JUMP_TS;
+      apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+    } else {
+      apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+      run(jc->abort_at - 4);
+      bench_ts = JUMP_TS;
+    }
+    run(30);
+    check_abort(read_status(), EQR_ABORT_TIMEBASE, jc->pc, jc->title);
+    int64_t ts;
+    int frame, frames = 0;
+    while (eqr_model_pop_frame(&ts, &frame)) frames++;
+    check_value(frames, jc->frames, "frames sent");
+  }
+}
+
+/* TIMEBASE abort while a WAIT holds the execute stage, and on an instruction that aborts */
+static void test_timebase_wait(void) {
+  printf("sequencer: TIMEBASE abort at a WAIT and at an ORDER abort\n");
+  uint64_t program[] = {
+      setref_now(10),
+      measure(0, 32),
+      waituntil(42),
+      wait_tone(100, 9),
+      EQR_F_OP(EQR_OP_BRANCH) | EQR_F_MASK(1) | EQR_F_POLICY_TARGET(9) | EQR_F_TAKEN_TARGET(7),
+      trig_rtime(2, 5),
+      op_word(EQR_OP_HALT),
+      op_word(EQR_OP_HALT),
+      op_word(EQR_OP_HALT),
+      op_word(EQR_OP_HALT),
+  };
+
+  /* The joined WAIT completes at start + 58 and its successor enters at start + 61 */
+  static const int aborts[] = {58, 59, 60};
+  for (int c = 0; c < 3; c++) {
+    start_from_reset();
+    load_calibration(0);
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    start_program(0);
+    run(aborts[c] - 4);
+    bench_ts = JUMP_TS;
+    run(40);
+    char text[80];
+    snprintf(text, sizeof(text), "joined WAIT, abort at start + %d", aborts[c]);
+    check_abort(read_status(), EQR_ABORT_TIMEBASE, 3, text);
+  }
+
+  /* A WAIT that times out at start + 39 holds the stage until its path starts at start + 41 */
+  start_from_reset();
+  load_calibration(0);
+  program[2] = waituntil(20);
+  program[3] = wait_tone(5, 9);
+  load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+  start_program(0);
+  run(40 - 4);
+  bench_ts = JUMP_TS;
+  run(40);
+  check_abort(read_status(), EQR_ABORT_TIMEBASE, 3, "WAIT between its timeout and its timeout path");
+
+  /* The TRIG at the abort cycle aborts for ORDER itself */
+  start_from_reset();
+  uint64_t order[] = {setref_now(100), trig_tref(1, 50), set_reg(7, 0), trig_tref(2, 50), op_word(EQR_OP_HALT)};
+  load_words(order, 5);
+  start_program(0);
+  run(6 - 4);
+  bench_ts = JUMP_TS;
+  run(40);
+  check_abort(read_status(), EQR_ABORT_ORDER, 3, "ORDER abort in the cycle the jump takes effect");
+}
+
 static void test_registers(void) {
   printf("registers: read-back and bus errors\n");
   start_from_reset();
@@ -453,6 +749,11 @@ int main(void) {
   test_feedback(1);
   test_late_and_timeout();
   test_link();
+  test_wait_timing();
+  test_trigger_queue();
+  test_window_queue();
+  test_timebase_pc();
+  test_timebase_wait();
   test_registers();
   eqr_model_report();
   printf("%d passed, %d failed\n", passed, failed);
