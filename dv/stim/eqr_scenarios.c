@@ -423,6 +423,7 @@ static const struct scenario_table tables[] = {
     {eqr_check_scenarios, &eqr_check_scenario_count},
     {eqr_gap_scenarios, &eqr_gap_scenario_count},
     {eqr_race_scenarios, &eqr_race_scenario_count},
+    {eqr_settled_scenarios, &eqr_settled_scenario_count},
 };
 
 #define TABLE_COUNT ((int)(sizeof tables / sizeof tables[0]))

@@ -124,6 +124,8 @@ extern const struct scenario eqr_gap_scenarios[];
 extern const int eqr_gap_scenario_count;
 extern const struct scenario eqr_race_scenarios[];
 extern const int eqr_race_scenario_count;
+extern const struct scenario eqr_settled_scenarios[];
+extern const int eqr_settled_scenario_count;
 
 /* Checks and the op list */
 void check(int condition, const char *what);
