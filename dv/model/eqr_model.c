@@ -505,9 +505,11 @@ int eqr_model_pop_trigger(int64_t *ts, int *channel, int *waveform, int *offset)
   return 1;
 }
 
+/* A frame leaves a fixed number of cycles after its SEND, so it is stamped only once its cycle has come,
+   in case a timebase jump falls in between */
 int eqr_model_pop_frame(int64_t *ts, int *frame) {
-  if (eqr_m.frame_out_count == 0) return 0;
-  *ts = eqr_m.frame_out[0].ts;
+  if (eqr_m.frame_out_count == 0 || eqr_m.frame_out[0].tick > eqr_m.tick) return 0;
+  *ts = (int64_t)(((uint64_t)eqr_m.ts - (uint64_t)(eqr_m.tick - eqr_m.frame_out[0].tick)) & TS_MASK);
   *frame = eqr_m.frame_out[0].frame;
   memmove(&eqr_m.frame_out[0], &eqr_m.frame_out[1],
           sizeof(struct frame_out) * (size_t)(eqr_m.frame_out_count - 1));

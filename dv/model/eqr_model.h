@@ -181,7 +181,7 @@ struct trigger {
 };
 
 struct frame_out {
-  int64_t ts;
+  int64_t tick;
   int frame;
 };
 

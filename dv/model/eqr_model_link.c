@@ -26,7 +26,7 @@ void eqr_link_send(int state, int flagged) {
     return;
   }
   struct frame_out *out = &eqr_m.frame_out[eqr_m.frame_out_count++];
-  out->ts = (int64_t)(((uint64_t)eqr_m.ts + 2) & TS_MASK);
+  out->tick = eqr_m.tick + 2;
   out->frame = eqr_frame(eqr_m.tx_seq, state, flagged);
   eqr_m.tx_seq = (eqr_m.tx_seq + 1) & 15;
 }

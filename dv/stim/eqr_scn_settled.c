@@ -275,7 +275,6 @@ struct jump_run {
 
 /* With idle(lead) between the START write and the jump, the abort falls on instruction lead */
 static const struct jump_run straight_runs[] = {
-    {-1, 1, "jump with the START write, abort before the first instruction"},
     {0, 1, "abort on the first instruction"},
     {2, 3, "abort on a SEND, which is still sent"},
     {5, 8, "abort in the cycle after a JUMP"},
@@ -285,9 +284,9 @@ static const struct jump_run straight_runs[] = {
 
 #define STRAIGHT_RUNS ((int)(sizeof straight_runs / sizeof straight_runs[0]))
 
-/* Slots count cycles from the first instruction. The joined WAIT starts at slot 57 and completes at
-   slot 59, and its successor is due at slot 62. The timed-out WAIT starts at slot 27, times out at
-   slot 32 and its timeout path is due at slot 34. */
+/* Slots count cycles from the first instruction, and the window is open from slot 16 to 47. The
+   joined WAIT starts at slot 57 and completes at slot 59, and its successor is due at slot 62. The
+   timed-out WAIT starts at slot 27, times out at slot 32 and its timeout path is due at slot 34. */
 #define JOINED_WAIT_UNTIL 46
 #define JOINED_DONE 59
 #define JOINED_LEADS 2
@@ -314,6 +313,8 @@ static void jump_run(int lead, const char *title) {
   idle(20);
   wait_halt(20000, EQR_STATE_ABORTED);
   jump_aborts++;
+  expect_counter(EQR_ERR_TIMEBASE, (uint32_t)jump_aborts);
+  expect_counter(EQR_ERR_ABORTED, (uint32_t)jump_aborts);
 }
 
 static void build_timebase_abort_pc(void) {
@@ -365,8 +366,7 @@ static void build_timebase_abort_pc(void) {
     jump_shots++;
   }
 
-  /* A queued window keeps the WAIT waiting until its timeout */
-  joined[2] = ins_measure(BASE_TREF, 300, 0, 0, mask, SETTLED_LENGTH);
+  /* The WAIT times out while the window is still open, so no result, real or null, can complete it */
   joined[3] = ins_waituntil(TIMEOUT_WAIT_UNTIL);
   joined[4] = ins_wait(0, mask, TIMEOUT_CYCLES, 9);
   load_program(joined, (int)(sizeof joined / sizeof joined[0]));
@@ -403,10 +403,15 @@ static void build_timebase_abort_pc(void) {
   expect_abort(EQR_ABORT_ORDER, 4);
   drain(20000);
 
-  expect_counter(EQR_ERR_TIMEBASE, (uint32_t)jump_aborts);
-  expect_counter(EQR_ERR_ABORTED, (uint32_t)jump_aborts);
   expect_counter(EQR_ERR_ORDER, 1);
   expect_counter(EQR_ERR_LATE, 0);
+
+  /* Run last, because a program that is not aborted here would send a frame and shift the link
+     sequence numbers of every later run */
+  load_program(straight, (int)(sizeof straight / sizeof straight[0]));
+  jump_run(-1, "jump with the START write, abort before the first instruction");
+  expect_abort(EQR_ABORT_TIMEBASE, 1);
+  drain(20000);
   expected_records = jump_shots * scenario_tones;
 }
 
@@ -422,7 +427,14 @@ static void finish_timebase_abort_pc(void) {
              "shot %u tone %d ran its window (flags 0x%03x)", shot, REC_TONE(list[index]->beat0),
              REC_FLAGS(list[index]->beat0));
   }
-  check_null_shot(JOINED_LEADS, EQR_FLAG_TIMEBASE);
+  /* The window of the timed-out WAIT was open at the jump and runs to its length */
+  const struct seen_record *list[SHOT_RECORDS];
+  int count = records_of_shot(JOINED_LEADS, list, SHOT_RECORDS);
+  checkf(count == scenario_tones, "shot %d has %d records", JOINED_LEADS, count);
+  for (int index = 0; index < count && index < SHOT_RECORDS; index++)
+    checkf(REC_CYCLE(list[index]->beat0) == SETTLED_LENGTH - 1 && (REC_FLAGS(list[index]->beat0) & EQR_FLAG_TIMEBASE),
+           "shot %d tone %d ran its window flagged TIMEBASE (flags 0x%03x)", JOINED_LEADS,
+           REC_TONE(list[index]->beat0), REC_FLAGS(list[index]->beat0));
   check_null_shot(JOINED_LEADS + 1, EQR_FLAG_TIMEBASE);
   checkf(trigger_time(CONDITIONAL_CHANNEL, 0x40) < 0, "no dependent trigger leaves after a joined WAIT");
   checkf(seen_triggers_on(MARKER_CHANNEL, -1, 0) == 0, "no marker trigger leaves");
