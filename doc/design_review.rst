@@ -140,12 +140,10 @@ Second review
        LSB away from an ideal double-precision result. A model that shares the
        table hides it.
      - high
-     - The model computes the ideal result besides the bit-true one and
-       reports the deviation. The design keeps the specified arithmetic, so
-       the 2 LSB target against the ideal result is missed and listed as a
-       known issue with its measured figure.
-     - ``tb:eight_tones`` and ``tb:accuracy_*`` (bit-true within 2 LSB, ideal
-       deviation reported)
+     - Fixed by the revised number formats below (L1). The testbench checks
+       every record without OVERRANGE, SATURATED or TIMEBASE against the ideal
+       result within 2 LSB, in every scenario.
+     - ``tb:precision_phase``, ``tb:eight_tones``, ``tb:accuracy_*``
    * - S4
      - An early decision's partial sum is tested against boundaries calibrated
        for the full window, so GUARD is set and every early decision takes the
@@ -163,3 +161,94 @@ Second review
      - A jump empties every peer receive queue and forgets the previous
        window's end.
      - ``tb:link_jump``, ``tb:timebase_jump``
+
+
+Review of the revised number formats
+------------------------------------
+
+The datapath formats were revised after the integrated IQ was found hundreds
+of LSB away from an ideal result and a one-tone build far above its size. A
+reviewer who read only the requirements and the changed part of the
+specification (datapath arithmetic and precision) worked the error bound, the
+widths and the early-decision compare through by hand and with small
+bit-true and double-precision scripts, before the revised RTL landed. L1 and
+L2 are the findings that led to the revision. N1 to N6 are the reviewer's,
+and N3 was corrected once more when the mixer's designer found a larger case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Identity correction, constant I = 2047, F = 0, phase 45 degrees,
+       full-scale weights and a full window. The 16-bit NCO and the output
+       scaled to the whole accumulator put the integrated IQ up to 567 LSB
+       from the ideal result.
+     - high
+     - Corrected samples keep 4 fraction bits, the NCO has 20 bits with a
+       slope-table correction, each window cycle is rounded once to 4
+       fraction bits and the output LSB is 1/8 ADC LSB. The bound is given
+       term by term and totals 1.27 LSB before the output rounding.
+     - ``tb:precision_phase``, ``tb:precision_band_edge``,
+       ``tb:precision_clip``, ``tb:precision_resolution``, the ideal check in
+       every scenario, ``nco-test``
+   * - L2
+     - A one-tone build synthesized to about 395,000 cells, with 32 x 16
+       weight products, 16 x 25 NCO correction products and array
+       multipliers, and missed the slow corner in the discriminator, the
+       mixer and the program memory path.
+     - high
+     - Every multiplier is sized to its operands and Booth-mapped, and the
+       program memory output is registered before decode.
+     - ``make synth``, ``seq-test``
+   * - N1
+     - MAX_WINDOW 64, F = 0, P = 0x5fc00000, I = Q = 2047, a non-identity
+       matrix, weight 32767, thr_shift 12, hi_0 = 18196. The bit-true sum is
+       just below the threshold and the double-precision sum just above, so
+       the design and a double-precision model decide differently.
+     - medium
+     - The early-decision compare uses the bit-true sum in the design and in
+       the model. The ideal result is used for the IQ bound only.
+     - ``model-test``, ``tb:early_first_cycle``, ``tb:accuracy_*``
+   * - N2
+     - MAX_WINDOW 64, hi = 1, thr_shift 41. A shifted threshold truncated to
+       the accumulator width becomes negative and decides state 1 on the first
+       eligible cycle.
+     - medium
+     - Both compares are exact for every shift from 0 to 63.
+     - ``integ-test`` (thr_shift), ``model-test``
+   * - N3
+     - I = Q = -2048 with a gain that reaches I' = Q' = -65536 without
+       clipping, and a phase where the scaled NCO overshoots. A D component
+       reaches 370,729, above the stated bound.
+     - low
+     - The bound reads 370,729. Every width downstream still holds.
+     - ``d_within_bound`` assertion in every simulation, ``tb:precision_clip``
+   * - N4
+     - An error of e in one component of D moves the output by at most 2e,
+       so the stated 4e did not follow from the sentence that gave it.
+     - low
+     - The sentence states an error of up to e in each component.
+     - No test, wording only
+   * - N5
+     - The window length was called L, which clashed with log2(MAX_WINDOW),
+       and the ideal result of an early decision was not said to stop at the
+       decision cycle.
+     - low
+     - The length is named, and the ideal result sums the same window cycles
+       as the result.
+     - Ideal check of early results in ``tb:early_first_cycle`` and
+       ``tb:accuracy_*``
+   * - N6
+     - The kernel holds MAX_WINDOW weights, so a 64-cycle build holds fewer
+       than the 256 weights the requirements name.
+     - low
+     - The specification states one weight per window cycle, 256 in the
+       default build. A shorter build cannot use more.
+     - ``make tb-test-ends`` (MAX_WINDOW 64 and 512)
+
