@@ -630,7 +630,7 @@ State
      - Time reference
    * - RTIME
      - 48
-     - Timestamp of the cycle in which the last WAIT completed
+     - Result time of the last WAIT that completed or timed out
    * - BITS
      - 8
      - Excited bits: bit t set when tone t (or the peer) is in state 1
@@ -861,28 +861,9 @@ credit returns two cycles after the sink accepts the last beat of its record,
 and can be used by a MEASURE in that cycle.
 
 The minimum offset of a TRIG from RTIME that can be met right after a WAIT and
-BRANCH is 3 cycles, when the WAIT completes 4 or more cycles after the cycle it
-started in. A program must allow more for a WAIT that completes sooner (see
-`Execution timing`_):
-
-.. list-table::
-   :header-rows: 1
-
-   * - WAIT completes, cycles after its start
-     - First cycle of the BRANCH successor
-     - Minimum TRIG offset from RTIME
-   * - 4 or more
-     - completion + 1
-     - 3
-   * - 1 to 3
-     - start + 5
-     - 7 - (completion - start)
-   * - 0, successor is the instruction after the BRANCH
-     - completion + 2
-     - 4
-   * - 0, successor elsewhere
-     - completion + 3
-     - 5
+its BRANCH is 3 cycles, whenever the WAIT completes (see `Result slots and
+WAIT on tones`_ for RTIME). The first instruction of a timeout path can
+schedule a TRIG at RTIME + 3 as well.
 
 Execution timing
 ^^^^^^^^^^^^^^^^
@@ -895,8 +876,8 @@ can be predicted:
 * An instruction that does not stall or transfer control is followed by the
   next one in the next cycle.
 * After JUMP, a taken LOOP, or a BRANCH that is not joined to a WAIT and whose
-  next instruction is not the one after it, the next instruction executes 2
-  cycles later.
+  next instruction is not at the following address, the next instruction
+  executes 2 cycles later.
 * A WAIT that is not followed by a BRANCH is followed in the cycle after it
   completes.
 * A BRANCH that directly follows a WAIT is joined to it when the WAIT
@@ -937,13 +918,22 @@ cycle it checks, for every masked tone, the slot of s:
 A result that arrives in a cycle is seen by a WAIT in that same cycle. When
 every masked tone is ready, the WAIT completes: BITS and LEAK are loaded from
 the masked tones' states (unmasked bits are cleared), FLAGACC is set (and
-stays set until a BRANCH) when any masked tone is flagged or LOST, LAST is updated for the masked tones, and RTIME
-is set to the current timestamp. A mask with a bit at or above NUM_TONES
-aborts with cause PROGRAM.
+stays set until a BRANCH) when any masked tone is flagged or LOST, LAST is
+updated for the masked tones, and RTIME is set. A mask with a bit at or above
+NUM_TONES aborts with cause PROGRAM.
+
+RTIME is the timestamp of the cycle in which the WAIT completes, or of the
+cycle 4 cycles after the one it started in when it completes sooner. The
+successor of a WAIT and its BRANCH therefore never executes more than one
+cycle after RTIME, and a TRIG at RTIME + 3 that follows them can always be
+met, however soon the result arrives.
 
 If the WAIT has not completed by the cycle ``t`` cycles after the cycle it
-started in, it takes the timeout path: BITS, LEAK and FLAGACC are left alone
-and the program continues at ``timeout_target``. The first instruction of the
+started in, it takes the timeout path: BITS and LEAK are cleared, FLAGACC is
+set, LAST is left alone, RTIME is set to the timestamp of the cycle after the
+timeout, and the program continues at ``timeout_target``. A BRANCH on the
+timeout path therefore takes its flag policy and never acts on the bits of an
+earlier WAIT. The first instruction of the
 timeout path executes exactly ``t + 2`` cycles after the cycle in which the
 WAIT started, which is within the bound of ``t + 2`` cycles.
 When a result completes the WAIT in the same cycle as the timeout, the result
@@ -1013,11 +1003,12 @@ An abort raised by an instruction records that instruction's address. A
 TIMEBASE abort and a host stop record the address of the instruction in the
 execute stage in the cycle in which they take effect. That instruction still
 executes in that cycle (a SEND is sent, a SET writes its register), unless it
-stalls or aborts itself. A WAIT stays in the execute stage until its successor
-enters it, so a jump that arrives while a joined WAIT and BRANCH wait for their
-successor records the WAIT's address. A WAIT that times out leaves the execute
-stage in the cycle after its timeout, so the cycle between the timeout and the
-first instruction of the timeout path is the middle of a transfer of control.
+stalls or aborts itself. A WAIT that has completed stays in the execute stage
+until its successor enters it and has no further effect there, so a jump that
+arrives while a joined WAIT and BRANCH wait for their successor records the
+WAIT's address. A WAIT that times out leaves the execute stage in the cycle
+after its timeout instead, so the cycle between the timeout and the first
+instruction of the timeout path is the middle of a transfer of control.
 When the execute stage is empty, before the first instruction after START or in
 the middle of a transfer of control that takes 2 cycles, the address of the
 next instruction is recorded (the timeout target in the case above).
@@ -1506,7 +1497,9 @@ cycle whose last sample is on the port in cycle c reaches the result slots in
 cycle c + 12. A WAIT that started 4 or more cycles earlier completes in that
 cycle, RTIME is the timestamp of cycle c + 12, and the joined BRANCH resolves
 in the same cycle. Its successor, the TRIG, executes in cycle c + 13, and the
-trigger is on the port in cycle c + 15.
+trigger is on the port in cycle c + 15. The WAIT must therefore start by cycle
+c + 8. A WAIT that starts later sets RTIME 4 cycles after its start, and the
+trigger moves later by the same number of cycles.
 
 Accuracy
 --------
