@@ -1,6 +1,8 @@
 rtl/eqr_pkg.sv
 rtl/eqr_reset_sync.sv
+rtl/eqr_ram_1p_macro.sv
 rtl/eqr_ram_1p.sv
+rtl/eqr_ram_2p_macro.sv
 rtl/eqr_ram_2p.sv
 rtl/eqr_acq_window.sv
 rtl/eqr_acq_front.sv
