@@ -27,6 +27,7 @@ rtl/eqr_host_bank.sv
 rtl/eqr_host_counters.sv
 rtl/eqr_host.sv
 rtl/eqr_stream_queue.sv
+rtl/eqr_stream_prefetch.sv
 rtl/eqr_stream_fifo.sv
 rtl/eqr_stream_builder.sv
 rtl/eqr_stream_capture.sv

@@ -26,8 +26,6 @@ module eqr_stream_capture
   localparam int ROW_FIELD_W = 9;
   localparam int BEATS_FIELD_W = 6;
   localparam int PACKET_ROWS_W = 4;
-  localparam int BUFFER_DEPTH = 2;
-  localparam logic [1:0] BUFFER_ROOM = 2'(BUFFER_DEPTH);
   localparam logic [PACKET_ROWS_W-1:0] PACKET_LAST_ROW = '1;
   localparam logic [LANES-1:0] FIRST_HALF_COLUMNS = 4'b0011;
   localparam logic [LANES-1:0] SECOND_HALF_COLUMNS = 4'b1100;
@@ -39,7 +37,6 @@ module eqr_stream_capture
   } buffer_state_e;
 
   typedef struct packed {
-    logic              valid;
     logic              last;
     logic              window_end;
     logic [AXIS_W-1:0] beat;
@@ -81,11 +78,11 @@ module eqr_stream_capture
   logic          [       KIDX_W-1:0] last_row_q;
 
   logic          [        LANES-1:0] column_write;
-  logic          [       KIDX_W-1:0] column_row           [       LANES];
-  raw_sample_t                       column_sample        [       LANES];
+  logic          [       KIDX_W-1:0] column_row           [LANES];
+  raw_sample_t                       column_sample        [LANES];
   logic          [        LANES-1:0] ram_write_s5;
-  logic          [       KIDX_W-1:0] ram_row_s5           [       LANES];
-  raw_sample_t                       ram_sample_s5        [       LANES];
+  logic          [       KIDX_W-1:0] ram_row_s5           [LANES];
+  raw_sample_t                       ram_sample_s5        [LANES];
 
   logic                              issue_active_q;
   logic                              issue_header_q;
@@ -98,18 +95,16 @@ module eqr_stream_capture
   logic          [PACKET_ROWS_W-1:0] issue_rows_minus_one;
   logic          [       AXIS_W-1:0] issue_header;
   logic          [        LANES-1:0] ram_read;
-  raw_sample_t                       ram_read_sample      [       LANES];
+  raw_sample_t                       ram_read_sample      [LANES];
 
-  logic                              pending_q;
+  logic                              fetch_room;
   logic                              pending_header_q;
   logic                              pending_half_q;
   logic                              pending_last_q;
   logic                              pending_end_q;
   logic          [       AXIS_W-1:0] pending_beat_q;
   beat_entry_t                       arriving;
-  beat_entry_t                       buffer_q             [BUFFER_DEPTH];
-  logic                              buffer_pop;
-  logic          [              1:0] buffer_claimed;
+  beat_entry_t                       head;
 
   assign lo = acq_stream_tap_s4_i.lo;
   assign hi = acq_stream_tap_s4_i.hi;
@@ -219,11 +214,8 @@ module eqr_stream_capture
     );
   end
 
-  // Issue one beat per cycle while the output buffer has room
-  assign buffer_pop = arb_capture_ready_i && buffer_q[0].valid;
-  assign buffer_claimed = 2'(buffer_q[0].valid) + 2'(buffer_q[1].valid) + 2'(pending_q)
-      - 2'(buffer_pop);
-  assign issue = issue_active_q && (buffer_claimed < BUFFER_ROOM);
+  // Issue one beat per cycle while the prefetch buffer has room
+  assign issue = issue_active_q && fetch_room;
 
   assign issue_window_end = issue_half_q && (issue_row_q == last_row_q);
   assign issue_packet_end = issue_half_q
@@ -278,14 +270,12 @@ module eqr_stream_capture
   // Hold the beat in flight through the RAM read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q        <= 1'b0;
       pending_header_q <= 1'b0;
       pending_half_q   <= 1'b0;
       pending_last_q   <= 1'b0;
       pending_end_q    <= 1'b0;
       pending_beat_q   <= '0;
     end else begin
-      pending_q <= issue;
       if (issue) begin
         pending_header_q <= issue_header_q;
         pending_half_q   <= issue_half_q;
@@ -300,7 +290,6 @@ module eqr_stream_capture
 
   // Pair two columns of one row into a data beat
   always_comb begin
-    arriving.valid      = pending_q;
     arriving.last       = pending_last_q;
     arriving.window_end = pending_end_q;
     if (pending_header_q) begin
@@ -312,30 +301,22 @@ module eqr_stream_capture
     end
   end
 
-  // Fill the output buffer in order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buffer_q[0] <= '0;
-      buffer_q[1] <= '0;
-    end else begin
-      if (buffer_pop) begin
-        if (buffer_q[1].valid) begin
-          buffer_q[0] <= buffer_q[1];
-          buffer_q[1] <= arriving;
-        end else begin
-          buffer_q[0] <= arriving;
-        end
-      end else if (!buffer_q[0].valid) begin
-        buffer_q[0] <= arriving;
-      end else if (!buffer_q[1].valid) begin
-        buffer_q[1] <= arriving;
-      end
-    end
-  end
+  // Prefetch ahead of the arbiter
+  eqr_stream_prefetch #(
+      .WIDTH($bits(beat_entry_t))
+  ) u_prefetch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fetch_room_o(fetch_room),
+      .fetch_i     (issue),
+      .fetch_data_i(arriving),
+      .head_valid_o(capture_arb_valid_o),
+      .head_data_o (head),
+      .pop_i       (arb_capture_ready_i)
+  );
 
-  assign capture_arb_valid_o = buffer_q[0].valid;
-  assign capture_arb_beat_o  = buffer_q[0].beat;
-  assign capture_arb_last_o  = buffer_q[0].last;
-  assign capture_arb_end_o   = buffer_q[0].window_end;
+  assign capture_arb_beat_o = head.beat;
+  assign capture_arb_last_o = head.last;
+  assign capture_arb_end_o  = head.window_end;
 
 endmodule

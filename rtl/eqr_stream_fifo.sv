@@ -16,28 +16,22 @@ module eqr_stream_fifo
 );
 
   localparam int ADDR_W = $clog2(RECFIFO_DEPTH);
-  localparam int BUFFER_DEPTH = 2;
-  localparam logic [1:0] BUFFER_ROOM = 2'(BUFFER_DEPTH);
 
   typedef struct packed {
-    logic              valid;
     logic              last;
     logic [AXIS_W-1:0] beat;
-  } buffer_entry_t;
+  } fifo_entry_t;
 
-  logic          [  ADDR_W:0] write_ptr_q;
-  logic          [  ADDR_W:0] read_ptr_q;
-  logic          [  ADDR_W:0] ram_count;
-  logic                       ram_empty;
-  logic                       ram_read;
-  logic          [AXIS_W-1:0] ram_read_beat;
-  logic                       read_pending_q;
-  logic                       read_last_q;
-
-  buffer_entry_t              buffer_q       [BUFFER_DEPTH];
-  buffer_entry_t              arriving;
-  logic                       buffer_pop;
-  logic          [       1:0] buffer_claimed;
+  logic        [  ADDR_W:0] write_ptr_q;
+  logic        [  ADDR_W:0] read_ptr_q;
+  logic        [  ADDR_W:0] ram_count;
+  logic                     ram_empty;
+  logic                     fetch_room;
+  logic                     ram_read;
+  logic        [AXIS_W-1:0] ram_read_beat;
+  logic                     read_last_q;
+  fifo_entry_t              arriving;
+  fifo_entry_t              head;
 
   // Storage
   eqr_ram_2p #(
@@ -56,11 +50,7 @@ module eqr_stream_fifo
   // Count words in the RAM
   assign ram_count = write_ptr_q - read_ptr_q;
   assign ram_empty = (ram_count == '0);
-
-  // Prefetch while the buffer has room for the word in flight and one more
-  assign buffer_pop = arb_fifo_ready_i && buffer_q[0].valid;
-  assign buffer_claimed = 2'(buffer_q[0].valid) + 2'(buffer_q[1].valid) + 2'(read_pending_q) - 2'(buffer_pop);
-  assign ram_read = !ram_empty && (buffer_claimed < BUFFER_ROOM);
+  assign ram_read  = !ram_empty && fetch_room;
 
   // Advance pointers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -77,44 +67,32 @@ module eqr_stream_fifo
     end
   end
 
-  // Track the read in flight; records start on even addresses
+  // Mark the second beat of a record; records start on even addresses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_pending_q <= 1'b0;
-      read_last_q    <= 1'b0;
-    end else begin
-      read_pending_q <= ram_read;
-      if (ram_read) begin
-        read_last_q <= read_ptr_q[0];
-      end
+      read_last_q <= 1'b0;
+    end else if (ram_read) begin
+      read_last_q <= read_ptr_q[0];
     end
   end
 
-  assign arriving = '{valid: read_pending_q, last: read_last_q, beat: ram_read_beat};
+  assign arriving = '{last: read_last_q, beat: ram_read_beat};
 
-  // Fill the output buffer in order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buffer_q[0] <= '0;
-      buffer_q[1] <= '0;
-    end else begin
-      if (buffer_pop) begin
-        if (buffer_q[1].valid) begin
-          buffer_q[0] <= buffer_q[1];
-          buffer_q[1] <= arriving;
-        end else begin
-          buffer_q[0] <= arriving;
-        end
-      end else if (!buffer_q[0].valid) begin
-        buffer_q[0] <= arriving;
-      end else if (!buffer_q[1].valid) begin
-        buffer_q[1] <= arriving;
-      end
-    end
-  end
+  // Prefetch ahead of the arbiter
+  eqr_stream_prefetch #(
+      .WIDTH($bits(fifo_entry_t))
+  ) u_prefetch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fetch_room_o(fetch_room),
+      .fetch_i     (ram_read),
+      .fetch_data_i(arriving),
+      .head_valid_o(fifo_arb_valid_o),
+      .head_data_o (head),
+      .pop_i       (arb_fifo_ready_i)
+  );
 
-  assign fifo_arb_valid_o = buffer_q[0].valid;
-  assign fifo_arb_beat_o  = buffer_q[0].beat;
-  assign fifo_arb_last_o  = buffer_q[0].last;
+  assign fifo_arb_beat_o = head.beat;
+  assign fifo_arb_last_o = head.last;
 
 endmodule

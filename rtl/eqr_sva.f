@@ -7,4 +7,5 @@ rtl/sva/eqr_link_sva.sv
 rtl/sva/eqr_seq_trig_queue_sva.sv
 rtl/sva/eqr_sequencer_sva.sv
 rtl/sva/eqr_stream_sva.sv
+rtl/sva/eqr_stream_prefetch_sva.sv
 rtl/sva/eqr_ram_2p_sva.sv

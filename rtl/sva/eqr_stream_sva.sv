@@ -7,7 +7,7 @@ module eqr_stream_sva
     input logic rst_n,
 
     input armed_shot_t armed,
-    input logic        null_valid,
+    input null_evt_t   null_event,
 
     // verilator lint_off UNUSEDSIGNAL
     // Only the valid bits of the tones that are built are checked.
@@ -27,11 +27,8 @@ module eqr_stream_sva
     input logic [MAX_TONES-1:0] null_head_tones,
 
     input logic                               fifo_write,
+    input logic [                 AXIS_W-1:0] fifo_beat,
     input logic [$clog2(RECFIFO_DEPTH+1)-1:0] fifo_ram_count,
-    input logic                               fifo_arriving,
-    input logic                               fifo_buffer0_valid,
-    input logic                               fifo_buffer1_valid,
-    input logic                               fifo_buffer_pop,
 
     input logic              m_axis_tvalid,
     input logic              m_axis_tready,
@@ -68,6 +65,140 @@ module eqr_stream_sva
   logic                     record_accept;
   logic                     second_beat_q;
   logic [OUTSTANDING_W-1:0] outstanding_q;
+
+  // Expected records at the builder output
+  localparam int SLOT_W = $clog2(SHOT_CREDITS);
+  localparam int ORDER_STALL_LIMIT = 2;
+  localparam int RECORD_DECISION_W = 9;
+
+  typedef struct packed {
+    logic [SHOT_W-1:0]    shot;
+    logic [MAX_TONES-1:0] tones;
+  } order_entry_t;
+
+  order_entry_t [SHOT_CREDITS-1:0]                slot_armed_q;
+  logic         [SHOT_CREDITS-1:0]                slot_null_q;
+  null_cause_t  [SHOT_CREDITS-1:0]                slot_cause_q;
+  logic         [SHOT_CREDITS-1:0][MAX_TONES-1:0] slot_result_q;
+  result_t      [SHOT_CREDITS-1:0][MAX_TONES-1:0] slot_value_q;
+
+  logic         [      SLOT_W-1:0]                order_head_q;
+  logic         [        SLOT_W:0]                order_count_q;
+  logic         [   MAX_TONES-1:0]                order_done_q;
+  logic                                           order_iq_q;
+  logic         [      TONE_W-1:0]                order_tone_q;
+  logic                                           order_null_q;
+  logic                                           order_shot_end_q;
+  logic         [             2:0]                order_stall_q;
+
+  order_entry_t                                   order_head;
+  logic         [   MAX_TONES-1:0]                order_left;
+  logic         [      TONE_W-1:0]                order_tone;
+  logic                                           order_last;
+  logic                                           order_null;
+  logic                                           order_ready;
+  logic                                           order_header;
+  logic                                           order_iq;
+  result_t                                        order_result;
+  logic         [     FLAGS_W-1:0]                order_null_flags;
+  logic         [      AXIS_W-1:0]                order_iq_beat;
+
+  // Lowest tone of a mask
+  function automatic logic [TONE_W-1:0] lowest_tone(input logic [MAX_TONES-1:0] tones);
+    logic [TONE_W-1:0] index;
+    index = '0;
+    for (int t = MAX_TONES - 1; t >= 0; t--) begin
+      if (tones[t]) begin
+        index = TONE_W'(t);
+      end
+    end
+    return index;
+  endfunction
+
+  assign order_head = slot_armed_q[order_head_q];
+  assign order_left = order_head.tones & ~order_done_q;
+  assign order_tone = lowest_tone(order_left);
+  assign order_null = slot_null_q[order_head_q];
+  assign order_last = (order_left & ~(MAX_TONES'(1) << order_tone_q)) == '0;
+  assign order_ready = (order_count_q != '0) && !order_iq_q
+      && (order_null || slot_result_q[order_head_q][order_tone]);
+  assign order_header = fifo_write && !order_iq_q;
+  assign order_iq = fifo_write && order_iq_q;
+  assign order_result = slot_value_q[order_head_q][order_tone_q];
+  assign order_iq_beat = {order_result.iq.im, order_result.iq.re};
+
+  always_comb begin
+    order_null_flags    = '0;
+    order_null_flags[2] = slot_cause_q[order_head_q].timebase;
+    order_null_flags[6] = slot_cause_q[order_head_q].collision;
+    order_null_flags[7] = slot_cause_q[order_head_q].aborted;
+  end
+
+  // Note shots, null windows and results by the low shot id bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_armed_q  <= '0;
+      slot_null_q   <= '0;
+      slot_cause_q  <= '0;
+      slot_result_q <= '0;
+      slot_value_q  <= '0;
+    end else begin
+      if (armed.valid) begin
+        slot_armed_q[armed.tag.shot[SLOT_W-1:0]] <= '{
+            shot: armed.tag.shot,
+            tones: armed.tag.tones
+        };
+        slot_null_q[armed.tag.shot[SLOT_W-1:0]] <= 1'b0;
+        slot_result_q[armed.tag.shot[SLOT_W-1:0]] <= '0;
+      end
+      if (null_event.valid) begin
+        slot_null_q[null_event.tag.shot[SLOT_W-1:0]]  <= 1'b1;
+        slot_cause_q[null_event.tag.shot[SLOT_W-1:0]] <= null_event.cause;
+      end
+      for (int t = 0; t < NUM_TONES; t++) begin
+        if (result[t].valid) begin
+          slot_result_q[result[t].shot[SLOT_W-1:0]][t] <= 1'b1;
+          slot_value_q[result[t].shot[SLOT_W-1:0]][t]  <= result[t];
+        end
+      end
+    end
+  end
+
+  // Step through the expected records
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_head_q     <= '0;
+      order_count_q    <= '0;
+      order_done_q     <= '0;
+      order_iq_q       <= 1'b0;
+      order_tone_q     <= '0;
+      order_null_q     <= 1'b0;
+      order_shot_end_q <= 1'b0;
+      order_stall_q    <= '0;
+    end else begin
+      order_shot_end_q <= 1'b0;
+      if (order_count_q == '0 && armed.valid) begin
+        order_head_q <= armed.tag.shot[SLOT_W-1:0];
+      end
+      if (order_header) begin
+        order_iq_q   <= 1'b1;
+        order_tone_q <= order_tone;
+        order_null_q <= order_null;
+      end else if (order_iq) begin
+        order_iq_q <= 1'b0;
+        if (order_last) begin
+          order_head_q     <= order_head_q + 1'b1;
+          order_done_q     <= '0;
+          order_shot_end_q <= 1'b1;
+        end else begin
+          order_done_q <= order_done_q | (MAX_TONES'(1) << order_tone_q);
+        end
+      end
+      order_count_q <= order_count_q + (SLOT_W + 1)'(armed.valid)
+          - (SLOT_W + 1)'(order_iq && order_last);
+      order_stall_q <= (order_ready && !fifo_write) ? order_stall_q + 1'b1 : '0;
+    end
+  end
 
   // Capture tracking
   localparam int ROWS_W = KIDX_W + 1;
@@ -258,7 +389,7 @@ module eqr_stream_sva
   assert property (@(posedge clk) disable iff (!checking_q) armed.valid |-> !shot_queue_full);
 
   null_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!checking_q) null_valid |-> !null_queue_full);
+  assert property (@(posedge clk) disable iff (!checking_q) null_event.valid |-> !null_queue_full);
 
   for (genvar t = 0; t < NUM_TONES; t++) begin : gen_tone
     tone_queue_no_overflow :
@@ -274,13 +405,42 @@ module eqr_stream_sva
   assert property (@(posedge clk) disable iff (!checking_q)
     take_record && null_match |-> (null_head_tones == shot_head_tones));
 
-  // Record FIFO and its prefetch buffer
+  // Records leave the builder in shot and tone order
+  header_for_ready_shot :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    order_header |-> (order_count_q != '0)
+      && (order_null || slot_result_q[order_head_q][order_tone]));
+
+  header_in_shot_and_tone_order :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    order_header |-> (fifo_beat[3:0] == BEAT_RECORD) && (fifo_beat[6:4] == order_tone)
+      && (fifo_beat[23:8] == order_head.shot));
+
+  null_header_fields :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    order_header && order_null |-> (fifo_beat[25:24] == STATE_NONE)
+      && (fifo_beat[38:28] == order_null_flags) && (fifo_beat[47:39] == '0));
+
+  result_header_fields :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    order_header && !order_null |-> (fifo_beat[25:24] == slot_value_q[order_head_q][order_tone].state)
+      && (fifo_beat[27:26] == slot_value_q[order_head_q][order_tone].confidence)
+      && (fifo_beat[38:28] == slot_value_q[order_head_q][order_tone].flags)
+      && (fifo_beat[47:39] == RECORD_DECISION_W'(slot_value_q[order_head_q][order_tone].index)));
+
+  iq_beat_from_own_result :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    order_iq |-> fifo_beat == (order_null_q ? '0 : order_iq_beat));
+
+  shot_done_after_last_beat :
+  assert property (@(posedge clk) disable iff (!checking_q) shot_done == order_shot_end_q);
+
+  records_within_bound :
+  assert property (@(posedge clk) disable iff (!checking_q) 32'(order_stall_q) <= ORDER_STALL_LIMIT);
+
+  // Record FIFO
   record_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!checking_q) fifo_write |-> (fifo_ram_count < FIFO_FULL));
-
-  prefetch_no_overflow :
-  assert property (@(posedge clk) disable iff (!checking_q)
-    fifo_arriving && fifo_buffer0_valid && fifo_buffer1_valid |-> fifo_buffer_pop);
 
   // AXI4-Stream rules
   axis_hold_until_ready :
@@ -321,9 +481,6 @@ module eqr_stream_sva
   null_record_built :
   cover property (@(posedge clk) disable iff (!checking_q) take_record && null_match);
 
-  prefetch_buffer_full :
-  cover property (@(posedge clk) disable iff (!checking_q) fifo_buffer0_valid && fifo_buffer1_valid);
-
   sink_stall_on_record :
   cover property (@(posedge clk) disable iff (!checking_q)
     m_axis_tvalid && !m_axis_tready ##1 m_axis_tvalid && m_axis_tready);
@@ -334,7 +491,7 @@ bind eqr_stream eqr_stream_sva u_stream_sva (
     .clk                 (clk),
     .rst_n               (rst_n),
     .armed               (seq_stream_armed_i),
-    .null_valid          (acq_stream_null_i.valid),
+    .null_event          (acq_stream_null_i),
     .result              (disc_stream_result_s12_i),
     .shot_queue_full     (u_builder.shot_queue_full),
     .null_queue_full     (u_builder.null_queue_full),
@@ -347,11 +504,8 @@ bind eqr_stream eqr_stream_sva u_stream_sva (
     .shot_head_tones     (u_builder.shot_head.tones),
     .null_head_tones     (u_builder.null_head.tones),
     .fifo_write          (builder_fifo_valid),
+    .fifo_beat           (builder_fifo_beat),
     .fifo_ram_count      (u_record_fifo.ram_count),
-    .fifo_arriving       (u_record_fifo.read_pending_q),
-    .fifo_buffer0_valid  (u_record_fifo.buffer_q[0].valid),
-    .fifo_buffer1_valid  (u_record_fifo.buffer_q[1].valid),
-    .fifo_buffer_pop     (u_record_fifo.buffer_pop),
     .m_axis_tvalid       (m_axis_tvalid),
     .m_axis_tready       (m_axis_tready),
     .m_axis_tdata        (m_axis_tdata),
