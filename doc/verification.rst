@@ -110,9 +110,17 @@ times out or stays undecided is a failure.
      - smtbmc yices, k-induction
      - unbounded, passes
    * - ``stream_records``
-     - one record per enabled tone per armed shot, in shot and tone order
-     - abc pdr
-     - does not close within 360 s (listed as a known issue)
+     - one record per enabled tone per armed shot, in shot and tone order,
+       null records with their cause, each IQ beat from its own result, the
+       shot reported done after its last beat, and no record held back more
+       than 2 cycles once its result or null window is in
+     - smtbmc bitwuzla, bounded
+     - bounded at depth 11, passes. One shot of both tones needs 9 steps from
+       reset to its ``shot_done`` (found by a cover run), and the two further
+       steps allow a late result, a null window or the next shot. The first
+       shot id is all ones, so the second shot crosses the wrap to zero. A full
+       shot queue and the wrap of the queue pointers are beyond this depth and
+       are checked in simulation only.
 
 Each proved property is also written as concurrent SVA in the unit's bound
 checker, so it runs in every simulation.

@@ -4,28 +4,29 @@ FORMAL_DIR := build/formal
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_TIMEOUT ?= 360
 
-# Proofs that fail and stand in the known-issues list; they run and report, but do not fail the target
-FORMAL_KNOWN := stream_records
-
 .PHONY: formal
 
+# A proof passes only on a PASS status from SymbiYosys. An undecided proof, an error or the time
+# limit fails the target.
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@passed=0; failed=0; unknown=0; \
+	@passed=0; failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
-	  echo "formal: $$proof running"; \
+	  mode=$$(awk '$$1 == "mode" {print $$2}' formal/$$proof.sby); \
+	  depth=$$(awk '$$1 == "depth" {print $$2}' formal/$$proof.sby); \
+	  if [ "$$mode" = "bmc" ]; then kind="bounded at depth $$depth"; else kind="unbounded"; fi; \
+	  echo "formal: $$proof running, $$kind"; \
 	  start=$$(date +%s); \
 	  ( cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d ../$(FORMAL_DIR)/$$proof $$proof.sby \
 	    > ../$(FORMAL_DIR)/$$proof.log 2>&1 ); \
 	  seconds=$$(( $$(date +%s) - start )); \
-	  status=$$(cat $(FORMAL_DIR)/$$proof/status 2>/dev/null | cut -d' ' -f1); \
+	  status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$$proof/status 2>/dev/null); \
 	  if [ "$$status" = "PASS" ]; then \
-	    passed=$$((passed + 1)); echo "formal: $$proof PASS in $${seconds} s"; \
+	    passed=$$((passed + 1)); echo "formal: $$proof PASS, $$kind, in $${seconds} s"; \
 	  else \
-	    failed=$$((failed + 1)); echo "formal: $$proof FAILED ($${status:-timeout or error}) in $${seconds} s, see $(FORMAL_DIR)/$$proof.log"; \
-	    case " $(FORMAL_KNOWN) " in *" $$proof "*) echo "formal: $$proof is listed in the known issues";; *) unknown=$$((unknown + 1));; esac; \
+	    failed=$$((failed + 1)); \
+	    echo "formal: $$proof FAILED ($${status:-time limit or error}) in $${seconds} s, see $(FORMAL_DIR)/$$proof.log"; \
 	  fi; \
 	done; \
 	echo "formal: $$passed passed, $$failed failed"; \
-	echo "formal: $$unknown failures not listed in the known issues"; \
-	[ $$unknown -eq 0 ]
+	[ $$failed -eq 0 ]

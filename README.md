@@ -97,9 +97,9 @@ scripts with the IHP SG13G2 PDK.
   specified arithmetic exactly and matches the bit-true model to 0 LSB. The
   deviation comes from the 16-bit NCO and the 14-bit corrected samples against
   a 32-bit output scaled to the accumulator's full range.
-- The proof `stream_records` (one record per enabled tone, in order) does not
-  close within its 360 s limit; `make formal` reports it and does not fail on
-  it. The other three proofs close unbounded.
+- The proof `stream_records` (one record per enabled tone, in order) is
+  bounded at depth 11, which holds one shot of two tones but not a full shot
+  queue. The other three proofs close unbounded.
 - Synthesis of the full default build did not finish during the first run of
   `make synth`, so full-size cell counts and timing are not yet measured. A
   reduced build (`make synth EQR_NUM_TONES=1 EQR_MAX_WINDOW=64
@@ -119,12 +119,7 @@ scripts with the IHP SG13G2 PDK.
   discriminator. Layout of the whole block is therefore out of reach of
   `make pnr` at full size, and a layout of the reduced build has not
   completed.
-- The `m_axis_tready` input reaches the record FIFO and capture RAM read
-  enables through a few gates, which the synthesis has not yet timed.
 - The specification does not yet fix the cycle in which a queued trigger frees
   its entry, the program counter reported for a TIMEBASE abort, or the cycle
   in which the window queue frees an entry. The design and the model agree on
   all three in every scenario run.
-- The capture engine repeats the record FIFO's two-entry output buffer, and
-  the RAM wrappers repeat the macro mapping for each depth. Both could share a
-  module.
