@@ -100,6 +100,13 @@ and writes two beats into the record FIFO. The sequencer holds 128 record
 credits and 8 shot credits, and MEASURE stalls while either is short, so the
 FIFO and the queues never overflow. The bound checkers assert this.
 
+The record FIFO and the capture buffer each read their RAM into a three-entry
+prefetch buffer (``eqr_stream_prefetch``). A read is issued only while the
+registered occupancy of that buffer, with the read in flight counted, is below
+three. ``m_axis_tready`` therefore reaches only the buffer's pop, the packet
+owner and the output register, and never a RAM enable or address. The third
+entry keeps one beat per cycle across the one-cycle RAM read latency.
+
 Sequencer
 ---------
 
@@ -128,8 +135,11 @@ Memories
 --------
 
 RAMs are instantiated only through ``eqr_ram_1p`` and ``eqr_ram_2p``, which
-hold a behavioural model for simulation. The synthesis flow maps arrays over
-4,096 bits to the SG13G2 SRAM macros inside the same wrappers.
+hold a behavioural model for simulation. When ``EQR_SRAM_MACROS`` is defined,
+as in the synthesis flow, arrays over 4,096 bits go instead to
+``eqr_ram_1p_macro`` or ``eqr_ram_2p_macro``. These pick the smallest SG13G2
+SRAM macro depth that holds the array and place as many macros side by side as
+the width needs.
 
 .. list-table::
    :header-rows: 1
