@@ -116,11 +116,16 @@ times out or stays undecided is a failure.
        than 2 cycles once its result or null window is in
      - smtbmc bitwuzla, bounded
      - bounded at depth 11, passes. One shot of both tones needs 9 steps from
-       reset to its ``shot_done`` (found by a cover run), and the two further
-       steps allow a late result, a null window or the next shot. The first
-       shot id is all ones, so the second shot crosses the wrap to zero. A full
-       shot queue and the wrap of the queue pointers are beyond this depth and
-       are checked in simulation only.
+       reset to its ``shot_done`` (``stream_records_reach``), and the two
+       further steps allow a late result, a null window or the next shot. The
+       first shot id is all ones, so the second shot crosses the wrap to zero.
+       A full shot queue and the wrap of the queue pointers are beyond this
+       depth and are checked in simulation only.
+   * - ``stream_records_reach``
+     - a shot of both tones reaches ``shot_done`` within 9 steps of reset, so
+       that the depth of ``stream_records`` holds a whole shot
+     - smtbmc bitwuzla, cover
+     - cover reached in step 8, passes
 
 Each proved property is also written as concurrent SVA in the unit's bound
 checker, so it runs in every simulation.

@@ -293,4 +293,15 @@ module eqr_stream_builder_formal
     end
   end
 
+  // Reach the end of a shot of every built tone
+  logic [SLOT_W-1:0] done_slot;
+
+  assign done_slot = out_slot - 1'b1;
+
+  always_comb begin
+    if (rst_n) begin
+      whole_shot_done : cover (shot_done && (slot_tones_q[done_slot] == TONES_BUILT));
+    end
+  end
+
 endmodule

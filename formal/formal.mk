@@ -14,7 +14,11 @@ formal:
 	for proof in $(FORMAL_PROOFS); do \
 	  mode=$$(awk '$$1 == "mode" {print $$2}' formal/$$proof.sby); \
 	  depth=$$(awk '$$1 == "depth" {print $$2}' formal/$$proof.sby); \
-	  if [ "$$mode" = "bmc" ]; then kind="bounded at depth $$depth"; else kind="unbounded"; fi; \
+	  case "$$mode" in \
+	    bmc) kind="bounded at depth $$depth";; \
+	    cover) kind="every cover reached within depth $$depth";; \
+	    *) kind="unbounded";; \
+	  esac; \
 	  echo "formal: $$proof running, $$kind"; \
 	  start=$$(date +%s); \
 	  ( cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d ../$(FORMAL_DIR)/$$proof $$proof.sby \

@@ -67,7 +67,7 @@ module eqr_stream_fifo
     end
   end
 
-  // Mark the second beat of a record; records start on even addresses
+  // Mark the second beat of each record, which starts on an even address
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_last_q <= 1'b0;

@@ -66,7 +66,7 @@ module eqr_stream_sva
   logic                     second_beat_q;
   logic [OUTSTANDING_W-1:0] outstanding_q;
 
-  // Expected records at the builder output
+  // Track the expected records at the builder output
   localparam int SLOT_W = $clog2(SHOT_CREDITS);
   localparam int ORDER_STALL_LIMIT = 2;
   localparam int RECORD_DECISION_W = 9;
@@ -134,7 +134,7 @@ module eqr_stream_sva
     order_null_flags[7] = slot_cause_q[order_head_q].aborted;
   end
 
-  // Note shots, null windows and results by the low shot id bits
+  // Note shots, null windows and results by their low shot id bits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_armed_q  <= '0;
@@ -405,7 +405,7 @@ module eqr_stream_sva
   assert property (@(posedge clk) disable iff (!checking_q)
     take_record && null_match |-> (null_head_tones == shot_head_tones));
 
-  // Records leave the builder in shot and tone order
+  // Check record order at the builder output
   header_for_ready_shot :
   assert property (@(posedge clk) disable iff (!checking_q)
     order_header |-> (order_count_q != '0)

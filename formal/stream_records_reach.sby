@@ -1,0 +1,19 @@
+# Cover run for the depth of stream_records. A shot of both tones must reach shot_done within
+# 9 steps of reset, so that the bounded proof holds at least one whole shot.
+
+[options]
+mode cover
+depth 9
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DEQR_NUM_TONES=2 -DEQR_MAX_WINDOW=64 -DEQR_NUM_PEERS=1 --top eqr_stream_builder_formal eqr_pkg.sv eqr_stream_queue.sv eqr_stream_builder.sv eqr_stream_builder_formal.sv
+prep -top eqr_stream_builder_formal
+
+[files]
+../rtl/eqr_pkg.sv
+../rtl/eqr_stream_queue.sv
+../rtl/eqr_stream_builder.sv
+eqr_stream_builder_formal.sv
