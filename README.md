@@ -86,7 +86,7 @@ scripts with the IHP SG13G2 PDK.
 | Integrated IQ against the bit-true model | within 2 LSB | 0 LSB on every record | `make tb-test` |
 | Integrated IQ against the ideal double-precision model | within 2 LSB | up to 567 LSB (missed, see below) | `make tb-test` (`eight_tones`) |
 | NCO worst spur | 80 dB below the tone | 113.4 dB below the tone | `make nco-test` |
-| Line and branch coverage of the RTL, default build | 90% | 99.5% of lines (1,452 of 1,460), 98.1% of branches (523 of 533), 13 of 13 cover points | `make coverage` |
+| Line and branch coverage of the RTL, default build | 90% | 99.5% of lines (1,448 of 1,456), 98.1% of branches (527 of 537), 13 of 13 cover points | `make coverage` |
 | Fault mix, 2,000 shots on eight tones | no hang, no lost or duplicated record, no unflagged mismatch | none of these | `make tb-test` (`fault_mix`) |
 
 ## Known issues
