@@ -1,6 +1,8 @@
 rtl/eqr_pkg.sv
 rtl/eqr_reset_sync.sv
+rtl/eqr_ram_1p_macro.sv
 rtl/eqr_ram_1p.sv
+rtl/eqr_ram_2p_macro.sv
 rtl/eqr_ram_2p.sv
 rtl/eqr_acq_window.sv
 rtl/eqr_acq_front.sv
@@ -25,6 +27,7 @@ rtl/eqr_host_bank.sv
 rtl/eqr_host_counters.sv
 rtl/eqr_host.sv
 rtl/eqr_stream_queue.sv
+rtl/eqr_stream_prefetch.sv
 rtl/eqr_stream_fifo.sv
 rtl/eqr_stream_builder.sv
 rtl/eqr_stream_capture.sv
