@@ -190,6 +190,7 @@ struct trigger {
   int64_t time;
   int channel, waveform, offset;
   int window;
+  int stranded;
 };
 
 struct frame_out {
@@ -295,6 +296,7 @@ struct model {
   int64_t wait_hold_until;
   int64_t stop_tick;
   int64_t tref_load_tick;
+  int64_t run_tick;
   int64_t last_irq_tick;
   int64_t last_busy_tick;
   int ever_started;

@@ -48,6 +48,7 @@ void eqr_seq_reset(void) {
   eqr_m.wait_hold_until = -1;
   eqr_m.stop_tick = -1;
   eqr_m.tref_load_tick = -1;
+  eqr_m.run_tick = 0;
   memset(eqr_m.reg, 0, sizeof(eqr_m.reg));
   memset(eqr_m.rep, 0, sizeof(eqr_m.rep));
   eqr_m.tref = eqr_m.rtime = 0;
@@ -99,7 +100,7 @@ static void discard_triggers(int64_t first_time, int all) {
       eqr_m.trig_queue[kept++] = *entry;
       continue;
     }
-    remove_out(entry->time);
+    if (!entry->stranded) remove_out(entry->time);
     if (entry->window >= 0) eqr_window_discard(entry->window, FLAG_ABORTED);
   }
   eqr_m.trig_count = kept;
@@ -107,8 +108,10 @@ static void discard_triggers(int64_t first_time, int all) {
 
 void eqr_trig_issue(void) {
   int kept = 0;
-  for (int i = 0; i < eqr_m.trig_count; i++)
-    if (eqr_m.trig_queue[i].time > eqr_m.ts) eqr_m.trig_queue[kept++] = eqr_m.trig_queue[i];
+  for (int i = 0; i < eqr_m.trig_count; i++) {
+    struct trigger *entry = &eqr_m.trig_queue[i];
+    if (entry->time > eqr_m.ts || entry->stranded) eqr_m.trig_queue[kept++] = *entry;
+  }
   eqr_m.trig_count = kept;
 }
 
@@ -147,6 +150,7 @@ void eqr_seq_start(int64_t tick) {
   eqr_m.pc = eqr_m.start_pc & (PROG_DEPTH - 1);
   eqr_m.exec_tick = tick + 3;
   eqr_m.tref_load_tick = tick + 1;
+  eqr_m.run_tick = tick + 2;
   eqr_m.wait_started = 0;
   eqr_m.wait_hold_until = -1;
   eqr_m.stop_tick = -1;
@@ -416,7 +420,6 @@ static void do_wait(uint64_t inst) {
     eqr_m.wait_started = 0;
     eqr_m.timeouts++;
     advance(F_TIMEOUT_TARGET(inst), start + (int64_t)F_T(inst) + 2);
-    hold_wait(wait_pc, eqr_m.exec_tick);
     return;
   }
   eqr_m.exec_tick = eqr_m.tick + 1;
@@ -529,7 +532,9 @@ static void execute(void) {
 static void timebase_abort(unsigned pc) {
   eqr_windows_timebase();
   discard_triggers(0, 1);
-  if (eqr_m.seq_state == SEQ_RUNNING) abort_at(CAUSE_TIMEBASE, pc);
+
+  /* In the cycle after the START write the program is not running yet, so it starts as usual */
+  if (eqr_m.seq_state == SEQ_RUNNING && eqr_m.tick >= eqr_m.run_tick) abort_at(CAUSE_TIMEBASE, pc);
 }
 
 void eqr_seq_cycle(void) {
@@ -558,12 +563,21 @@ void eqr_seq_cycle(void) {
   }
 }
 
-/* Timebase jump: the trigger already in the output register leaves, the rest go */
+/* Timebase jump, detected 2 cycles before the discard */
 void eqr_seq_jump(int64_t previous_ts) {
   int64_t leaving = (int64_t)(((uint64_t)previous_ts + 1) & TS_MASK);
   int kept = 0;
+
+  /* Let the trigger in the output register go */
   for (int i = 0; i < eqr_m.trig_count; i++)
     if (eqr_m.trig_queue[i].time != leaving) eqr_m.trig_queue[kept++] = eqr_m.trig_queue[i];
   eqr_m.trig_count = kept;
-  discard_triggers(0, 1);
+
+  /* Strand triggers the new timebase has passed */
+  for (int i = 0; i < eqr_m.trig_count; i++) {
+    struct trigger *entry = &eqr_m.trig_queue[i];
+    if (entry->time > eqr_m.ts || entry->stranded) continue;
+    entry->stranded = 1;
+    remove_out(entry->time);
+  }
 }

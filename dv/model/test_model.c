@@ -856,7 +856,7 @@ static void test_timebase_wait(void) {
     check_abort(read_status(), EQR_ABORT_TIMEBASE, 3, text);
   }
 
-  /* A WAIT that times out at start + 39 holds the stage until its path starts at start + 41 */
+  /* A WAIT that times out at start + 39 leaves the stage at start + 40, before its path at start + 41 */
   start_from_reset();
   load_calibration(0);
   program[2] = waituntil(20);
@@ -866,7 +866,17 @@ static void test_timebase_wait(void) {
   run(40 - 4);
   bench_ts = JUMP_TS;
   run(40);
-  check_abort(read_status(), EQR_ABORT_TIMEBASE, 3, "WAIT between its timeout and its timeout path");
+  check_abort(read_status(), EQR_ABORT_TIMEBASE, 9, "between a WAIT timeout and its timeout path");
+
+  /* An abort in the timeout cycle itself still finds the WAIT */
+  start_from_reset();
+  load_calibration(0);
+  load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+  start_program(0);
+  run(39 - 4);
+  bench_ts = JUMP_TS;
+  run(40);
+  check_abort(read_status(), EQR_ABORT_TIMEBASE, 3, "in the cycle of a WAIT timeout");
 
   /* The TRIG at the abort cycle aborts for ORDER itself */
   start_from_reset();
@@ -877,6 +887,85 @@ static void test_timebase_wait(void) {
   bench_ts = JUMP_TS;
   run(40);
   check_abort(read_status(), EQR_ABORT_ORDER, 3, "ORDER abort in the cycle the jump takes effect");
+}
+
+/* TIMEBASE abort in the first cycle after the START write */
+static void test_timebase_at_start(void) {
+  printf("sequencer: TIMEBASE jump that takes effect right after START\n");
+  uint64_t program[] = {
+      op_word(EQR_OP_HALT),
+      trig_tref(MARK_CHANNEL, 20),
+      EQR_F_OP(EQR_OP_SEND) | EQR_F_SEND_IMMEDIATE(1) | EQR_F_SEND_STATE(1),
+      waituntil(40),
+      op_word(EQR_OP_HALT),
+  };
+  start_from_reset();
+  load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+  apb(1, EQR_START_PC, 1, NULL);
+
+  /* The jump lands 1 cycle before the START write completes, so its abort falls on START + 1 */
+  bench_ts = JUMP_TS;
+  run(2);
+  apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+  run(60);
+
+  /* TREF is the timestamp of START + 1, which is JUMP_TS + 2 */
+  check_value(trigger_on(MARK_CHANNEL), JUMP_TS + 2 + 20, "TRIG at TREF + 20 on the new timebase");
+  int64_t ts;
+  int frame, frames = 0;
+  int64_t frame_ts = -1;
+  while (eqr_model_pop_frame(&ts, &frame)) {
+    if (frames++ == 0) frame_ts = ts;
+  }
+  check_value(frames, 1, "frames sent");
+  check_value(frame_ts, JUMP_TS + 1 + 4 + 2, "SEND at START + 4 puts its frame out 2 cycles later");
+  uint32_t status = read_status();
+  check_value(status & 3, EQR_STATE_HALTED, "program halted, not aborted");
+  uint32_t count;
+  apb(0, (int)EQR_ERR(EQR_ERR_TIMEBASE), 0, &count);
+  check_value(count, 1, "timebase errors");
+  apb(0, (int)EQR_ERR(EQR_ERR_ABORTED), 0, &count);
+  check_value(count, 0, "aborts");
+}
+
+/* Triggers timed for the two cycles after a jump still leave */
+#define SKIP 10
+
+static void test_timebase_discard(void) {
+  printf("sequencer: trigger discard 2 cycles after a jump\n");
+
+  /* TREF is slot 0 (START + 3). The WAITUNTIL releases slot 21, where the clock jumps SKIP cycles
+     ahead to N = TREF + 21 + SKIP, and the discard falls on slot 23 */
+  uint64_t program[] = {
+      setref_now(0),
+      trig_tref(1, 22 + SKIP),
+      trig_tref(2, 25 + SKIP),
+      waituntil(20),
+      trig_tref(3, 23 + SKIP),
+      trig_tref(4, 24 + SKIP),
+      set_reg(7, 1),
+      op_word(EQR_OP_HALT),
+  };
+  start_from_reset();
+  load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+  int64_t start_ts = start_program(0);
+  int64_t tref = start_ts + 3;
+  run(22);
+  bench_ts = tref + 21 + SKIP;
+  run(40);
+
+  int64_t fired[5];
+  for (int channel = 1; channel <= 4; channel++) fired[channel] = -1;
+  int64_t ts;
+  int channel, waveform, offset;
+  while (eqr_model_pop_trigger(&ts, &channel, &waveform, &offset))
+    if (channel >= 1 && channel <= 4 && fired[channel] < 0) fired[channel] = ts;
+  int64_t jump = tref + 21 + SKIP;
+  check_value(fired[1], jump + 1, "queued trigger at N + 1 leaves");
+  check_value(fired[3], jump + 2, "trigger scheduled at the jump for N + 2 leaves");
+  check_value(fired[4], -1, "trigger scheduled after the jump for N + 3 is discarded");
+  check_value(fired[2], -1, "queued trigger at N + 4 is discarded");
+  check_abort(read_status(), EQR_ABORT_TIMEBASE, 6, "abort on the SET at slot 23");
 }
 
 static void test_registers(void) {
@@ -917,6 +1006,8 @@ int main(void) {
   test_window_queue();
   test_timebase_pc();
   test_timebase_wait();
+  test_timebase_at_start();
+  test_timebase_discard();
   test_registers();
   eqr_model_report();
   printf("%d passed, %d failed\n", passed, failed);

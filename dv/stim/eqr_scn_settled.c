@@ -286,41 +286,134 @@ static const struct jump_run straight_runs[] = {
 
 /* Slots count cycles from the first instruction, and the window is open from slot 16 to 47. The
    joined WAIT starts at slot 57 and completes at slot 59, and its successor is due at slot 62. The
-   timed-out WAIT starts at slot 27, times out at slot 32 and its timeout path is due at slot 34. */
+   timed-out WAIT starts at slot 27, times out at slot 32 and leaves the execute stage at slot 33,
+   and its timeout path is due at slot 34. */
 #define JOINED_WAIT_UNTIL 46
 #define JOINED_DONE 59
 #define JOINED_LEADS 2
 #define TIMEOUT_WAIT_UNTIL 16
 #define TIMEOUT_CYCLES 5
 #define TIMEOUT_HOLD 33
+#define TIMEOUT_TARGET 9
 #define MEASURE_LEAD 4
 #define ORDER_LEAD 3
 
+/* Discard run: slot 0 is 14 cycles after the first jump, and the second jump lands on slot 21 and
+   moves the clock DISCARD_SKIP cycles ahead, so the discard falls on slot 23 */
+#define DISCARD_BASE 0x00200000u
+#define DISCARD_SKIP 10
+#define DISCARD_SETTLE 8
+#define DISCARD_SLOT0 (DISCARD_BASE + DISCARD_SETTLE + 6)
+#define DISCARD_WAIT_UNTIL 20
+#define DISCARD_JUMP_SLOT 21
+#define DISCARD_LEAD 23
+#define DISCARD_NEW (DISCARD_SLOT0 + DISCARD_JUMP_SLOT + DISCARD_SKIP)
+#define DISCARD_MARK 0x48
+
+/* Offsets from N, the new timestamp of the jump cycle, and whether the trigger leaves */
+struct discard_trigger {
+  int pc;
+  int after_jump;
+  int leaves;
+};
+
+static const struct discard_trigger discard_triggers[] = {
+    {1, 1, 1},
+    {2, 4, 0},
+    {4, 2, 1},
+    {5, 3, 0},
+};
+
+#define DISCARD_TRIGGERS ((int)(sizeof discard_triggers / sizeof discard_triggers[0]))
+
+/* Start run: the jump lands on the setup cycle of the START write */
+#define START_MARK 0x43
+#define START_TRIG_TIME 20
+
 static int jump_shots;
+static int jump_count;
 static int jump_aborts;
+
+static void expect_jump_counters(void) {
+  expect_counter(EQR_ERR_TIMEBASE, (uint32_t)jump_count);
+  expect_counter(EQR_ERR_ABORTED, (uint32_t)jump_aborts);
+}
 
 static void jump_run(int lead, const char *title) {
   note(title);
-  if (lead < 0) {
-    write_reg(EQR_START_PC, 1);
-    jump_timebase(JUMP_TARGET);
-    write_reg(EQR_CTRL, EQR_CTRL_START);
-  } else {
-    start_program(1);
-    idle(lead);
-    jump_timebase(JUMP_TARGET);
-  }
+  start_program(1);
+  idle(lead);
+  jump_timebase(JUMP_TARGET);
   idle(20);
   wait_halt(20000, EQR_STATE_ABORTED);
+  jump_count++;
   jump_aborts++;
-  expect_counter(EQR_ERR_TIMEBASE, (uint32_t)jump_aborts);
-  expect_counter(EQR_ERR_ABORTED, (uint32_t)jump_aborts);
+  expect_jump_counters();
+}
+
+static uint64_t discard_trig(int index) {
+  uint32_t time = (uint32_t)(DISCARD_JUMP_SLOT + DISCARD_SKIP + discard_triggers[index].after_jump);
+  return ins_trig(BASE_TREF, time, CONDITIONAL_CHANNEL, DISCARD_MARK + index, 0);
+}
+
+static void discard_run(void) {
+  uint64_t program[] = {
+      ins_setref(BASE_NOW, 0),
+      discard_trig(0),
+      discard_trig(1),
+      ins_waituntil(DISCARD_WAIT_UNTIL),
+      discard_trig(2),
+      discard_trig(3),
+      ins_set(FILLER_REG, 5),
+      ins_halt(),
+  };
+  load_program(program, (int)(sizeof program / sizeof program[0]));
+
+  /* Set a known timebase while halted */
+  note("triggers timed for the two cycles after a jump still leave");
+  jump_timebase(DISCARD_BASE);
+  idle(DISCARD_SETTLE);
+  jump_count++;
+
+  start_program(0);
+  idle(DISCARD_LEAD);
+  jump_timebase(DISCARD_NEW);
+  idle(20);
+  wait_halt(20000, EQR_STATE_ABORTED);
+  jump_count++;
+  jump_aborts++;
+  expect_jump_counters();
+  expect_abort(EQR_ABORT_TIMEBASE, 6);
+  drain(20000);
+}
+
+static void start_run(void) {
+  uint64_t program[] = {
+      ins_halt(),
+      ins_trig(BASE_TREF, START_TRIG_TIME, CONDITIONAL_CHANNEL, START_MARK, 0),
+      ins_send_state(1),
+      ins_waituntil(2 * START_TRIG_TIME),
+      ins_halt(),
+  };
+  load_program(program, (int)(sizeof program / sizeof program[0]));
+
+  /* The abort would fall on the first cycle after the START write, before the program runs */
+  note("jump with the START write, program starts as usual on the new timebase");
+  write_reg(EQR_START_PC, 1);
+  jump_timebase(JUMP_TARGET);
+  write_reg(EQR_CTRL, EQR_CTRL_START);
+  idle(20);
+  wait_halt(20000, EQR_STATE_HALTED);
+  jump_count++;
+  expect_jump_counters();
+  drain(20000);
 }
 
 static void build_timebase_abort_pc(void) {
   load_calibration();
   int mask = all_tones(scenario_tones);
   jump_shots = 0;
+  jump_count = 0;
   jump_aborts = 0;
 
   uint64_t straight[] = {
@@ -368,10 +461,10 @@ static void build_timebase_abort_pc(void) {
 
   /* The WAIT times out while the window is still open, so no result, real or null, can complete it */
   joined[3] = ins_waituntil(TIMEOUT_WAIT_UNTIL);
-  joined[4] = ins_wait(0, mask, TIMEOUT_CYCLES, 9);
+  joined[4] = ins_wait(0, mask, TIMEOUT_CYCLES, TIMEOUT_TARGET);
   load_program(joined, (int)(sizeof joined / sizeof joined[0]));
-  jump_run(TIMEOUT_HOLD, "abort between a WAIT timeout and its timeout path");
-  expect_abort(EQR_ABORT_TIMEBASE, 4);
+  jump_run(TIMEOUT_HOLD, "abort between a WAIT timeout and its timeout path records the timeout target");
+  expect_abort(EQR_ABORT_TIMEBASE, TIMEOUT_TARGET);
   drain(20000);
   jump_shots++;
 
@@ -406,12 +499,12 @@ static void build_timebase_abort_pc(void) {
   expect_counter(EQR_ERR_ORDER, 1);
   expect_counter(EQR_ERR_LATE, 0);
 
-  /* Run last, because a program that is not aborted here would send a frame and shift the link
-     sequence numbers of every later run */
-  load_program(straight, (int)(sizeof straight / sizeof straight[0]));
-  jump_run(-1, "jump with the START write, abort before the first instruction");
-  expect_abort(EQR_ABORT_TIMEBASE, 1);
-  drain(20000);
+  discard_run();
+
+  /* Run last, because its frame moves the link sequence number of every later frame */
+  start_run();
+  expect_counter(EQR_ERR_ORDER, 1);
+  expect_counter(EQR_ERR_LATE, 0);
   expected_records = jump_shots * scenario_tones;
 }
 
@@ -438,6 +531,24 @@ static void finish_timebase_abort_pc(void) {
   check_null_shot(JOINED_LEADS + 1, EQR_FLAG_TIMEBASE);
   checkf(trigger_time(CONDITIONAL_CHANNEL, 0x40) < 0, "no dependent trigger leaves after a joined WAIT");
   checkf(seen_triggers_on(MARKER_CHANNEL, -1, 0) == 0, "no marker trigger leaves");
+
+  /* Triggers due before the discard leave on the new timebase, later ones are gone */
+  for (int index = 0; index < DISCARD_TRIGGERS; index++) {
+    const struct discard_trigger *entry = &discard_triggers[index];
+    int64_t seen = trigger_time(CONDITIONAL_CHANNEL, DISCARD_MARK + index);
+    int64_t due = (int64_t)DISCARD_NEW + entry->after_jump;
+    if (entry->leaves)
+      checkf(seen == due, "trigger of PC %d due at N + %d left at N + %lld", entry->pc, entry->after_jump,
+             (long long)(seen - DISCARD_NEW));
+    else
+      checkf(seen < 0, "trigger of PC %d due at N + %d is discarded", entry->pc, entry->after_jump);
+  }
+
+  /* TREF is the timestamp of the cycle after the START write, 2 cycles after the jump */
+  int64_t started = trigger_time(CONDITIONAL_CHANNEL, START_MARK);
+  checkf(started == (int64_t)JUMP_TARGET + 2 + START_TRIG_TIME,
+         "program started on the new timebase, TRIG at TREF + %d left at jump + %lld", START_TRIG_TIME,
+         (long long)(started - JUMP_TARGET));
 }
 
 /* WAIT whose result is already in the slots, or arrives 1 to 4 cycles after the WAIT starts */
