@@ -73,7 +73,7 @@ static int time_taken(int64_t time) {
 }
 
 static void schedule(int64_t time, int channel, int waveform, int offset, int window) {
-  struct trigger entry = {time, channel, waveform, offset, window};
+  struct trigger entry = {time, channel, waveform, offset, window, 0};
   eqr_m.trig_queue[eqr_m.trig_count++] = entry;
   if (eqr_m.trig_out_count < TRIG_OUT_LIST)
     eqr_m.trig_out[eqr_m.trig_out_count++] = entry;
@@ -573,7 +573,8 @@ void eqr_seq_jump(int64_t previous_ts) {
     if (eqr_m.trig_queue[i].time != leaving) eqr_m.trig_queue[kept++] = eqr_m.trig_queue[i];
   eqr_m.trig_count = kept;
 
-  /* Strand triggers the new timebase has passed */
+  /* A trigger the new timebase has already passed can never meet its time, so it keeps its entry
+     until the discard but is never issued */
   for (int i = 0; i < eqr_m.trig_count; i++) {
     struct trigger *entry = &eqr_m.trig_queue[i];
     if (entry->time > eqr_m.ts || entry->stranded) continue;
