@@ -308,6 +308,7 @@ static const struct jump_run straight_runs[] = {
 #define DISCARD_JUMP_SLOT 21
 #define DISCARD_LEAD 23
 #define DISCARD_NEW (DISCARD_SLOT0 + DISCARD_JUMP_SLOT + DISCARD_SKIP)
+#define DISCARD_ABORT_PC 6
 #define DISCARD_MARK 0x48
 
 /* Offsets from N, the new timestamp of the jump cycle, and whether the trigger leaves */
@@ -383,7 +384,7 @@ static void discard_run(void) {
   jump_count++;
   jump_aborts++;
   expect_jump_counters();
-  expect_abort(EQR_ABORT_TIMEBASE, 6);
+  expect_abort(EQR_ABORT_TIMEBASE, DISCARD_ABORT_PC);
   drain(20000);
 }
 
