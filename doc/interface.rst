@@ -600,7 +600,10 @@ At a timebase jump the block:
 The jump is detected at the input register, so the discard and the abort take
 effect 2 cycles after the cycle of the jump. Triggers are compared with the
 timestamp on the port, so a trigger timed for one of those two cycles on the
-new timebase can still leave. Programs must expect a jump to cut a shot short
+new timebase can still leave. A trigger that moved to the output register in
+the cycle before the jump is on the port in the jump cycle, whatever that
+cycle's new timestamp, and a trigger whose time the new timebase has already
+passed never leaves and is discarded with the others. Programs must expect a jump to cut a shot short
 and rerun it.
 
 Sequencer
