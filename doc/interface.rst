@@ -602,8 +602,10 @@ effect 2 cycles after the cycle of the jump. Triggers are compared with the
 timestamp on the port, so a trigger timed for one of those two cycles on the
 new timebase can still leave. A trigger that moved to the output register in
 the cycle before the jump is on the port in the jump cycle, whatever that
-cycle's new timestamp, and a trigger whose time the new timebase has already
-passed never leaves and is discarded with the others. Programs must expect a jump to cut a shot short
+cycle's new timestamp. A trigger whose time the new timebase has already
+passed never leaves. It stays at the head of the queue until the discard, so a
+trigger behind it in time order does not leave either, even when it is timed
+for one of the two cycles. Programs must expect a jump to cut a shot short
 and rerun it.
 
 Sequencer
