@@ -838,8 +838,12 @@ trigger for ``t_trig = base + t``. The trigger is accepted when
 Otherwise nothing is scheduled or armed and the program aborts with cause
 LATE (time too early) or ORDER (time already taken). Accepted triggers wait in
 a 16-entry queue sorted by time and leave on their own cycle. When the queue is
-full, TRIG and MEASURE stall. A stalled TRIG or MEASURE aborts LATE as soon as
-its time can no longer be met.
+full, TRIG and MEASURE stall. A stalled TRIG or MEASURE aborts LATE in the
+first cycle in which ``t_trig < now + 2``, which is the cycle stamped
+``t_trig - 1``. The checks are made in this order, and the first that applies
+decides: a MEASURE field error (PROGRAM), LATE, a stall, ORDER. A TRIG that is
+both LATE and ORDER therefore aborts LATE, and one whose time is taken while the
+queue is full stalls and aborts ORDER only when an entry is free.
 
 A trigger leaves the queue in the cycle before its time, when it moves to the
 output register. Its entry is free for a TRIG or MEASURE that executes in the
@@ -955,7 +959,10 @@ in that peer's receive queue:
   and is consumed.
 
 On completion BITS bit 0 is set for state 1 and LEAK bit 0 for state 2, and
-FLAGACC is set when the frame's flagged bit or a mark is set. Dropping and
+FLAGACC is set when the frame's flagged bit or a mark is set. LAST is not
+changed. RTIME, the timeout path and the timing of a joined BRANCH follow the
+rules of a WAIT on tones, so RTIME is the timestamp of the completion cycle or
+of the cycle 4 cycles after the start, whichever is later. Dropping and
 checking take one frame per cycle. A peer at or above NUM_PEERS, or a disabled
 peer, aborts with cause PROGRAM.
 
@@ -1461,7 +1468,13 @@ Requests that meet
    * - CTRL.START while running, CTRL.STOP while not running
      - No effect.
    * - A host stop and an abort
-     - The abort wins and its cause is recorded.
+     - The abort wins. Its cause and address are recorded, ABORT is raised
+       and STOPPED is not.
+   * - A host stop and HALT
+     - HALT wins. The state is HALTED, HALT is raised and STOPPED is not.
+   * - A TIMEBASE abort and HALT
+     - The abort wins with cause TIMEBASE and the address of the HALT. ABORT
+       is raised and HALT is not.
    * - A timebase jump and a MEASURE
      - The MEASURE is discarded by the abort; its window becomes a TIMEBASE
        null window.
@@ -1473,6 +1486,19 @@ Requests that meet
        starts as usual.
    * - A TIMEBASE abort and an instruction that aborts
      - The instruction's abort wins, and its cause and address are recorded.
+       ABORT is raised once and the ABORTED counter adds one. A LATE or ORDER
+       trigger is still counted.
+   * - A TRIG or MEASURE that is both LATE and ORDER
+     - It aborts with cause LATE and is counted as late only.
+   * - An abort or host stop in the cycle in which the queue head moves to
+       the output register (head time ``now + 1``)
+     - The head is discarded with the rest of the queue. Its trigger never
+       reaches the port, and a readout trigger's window becomes an ABORTED
+       null window. A trigger that moved to the output register in an earlier
+       cycle still leaves, and its window is kept.
+   * - A stalled TRIG or MEASURE and the cycle stamped ``t_trig - 1``
+     - It aborts LATE in that cycle, also when a queue entry frees in the same
+       cycle.
    * - A trigger leaving a full trigger queue and a TRIG or MEASURE
      - The TRIG or MEASURE stalls for that cycle. It can take the entry in the
        next cycle.
