@@ -3,8 +3,9 @@
 module eqr_seq_state
   import eqr_pkg::*;
 #(
-    parameter  int COUNTER_W   = 4,
-    localparam int REG_INDEX_W = $clog2(NUM_REGS)
+    parameter  int COUNTER_W     = 4,
+    localparam int REG_INDEX_W   = $clog2(NUM_REGS),
+    localparam int RTIME_DELAY_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,14 +27,16 @@ module eqr_seq_state
     input logic [TS_W-1:0] exec_state_tref_i,
 
     // WAIT completion and BRANCH
-    input logic                   wait_state_complete_i,
-    input logic   [MAX_TONES-1:0] wait_state_bits_i,
-    input logic   [MAX_TONES-1:0] wait_state_leak_i,
-    input logic                   wait_state_flagacc_i,
-    input logic   [MAX_TONES-1:0] wait_state_last_write_i,
-    input state_e [MAX_TONES-1:0] results_state_state_i,
-    input logic   [MAX_TONES-1:0] results_state_flagged_i,
-    input logic                   exec_state_branch_clear_i,
+    input logic                       wait_state_complete_i,
+    input logic                       wait_state_timeout_i,
+    input logic   [RTIME_DELAY_W-1:0] wait_state_rtime_delay_i,
+    input logic   [    MAX_TONES-1:0] wait_state_bits_i,
+    input logic   [    MAX_TONES-1:0] wait_state_leak_i,
+    input logic                       wait_state_flagacc_i,
+    input logic   [    MAX_TONES-1:0] wait_state_last_write_i,
+    input state_e [    MAX_TONES-1:0] results_state_state_i,
+    input logic   [    MAX_TONES-1:0] results_state_flagged_i,
+    input logic                       exec_state_branch_clear_i,
 
     // MEASURE and record returns
     input logic                 exec_state_measure_i,
@@ -116,7 +119,9 @@ module eqr_seq_state
         tref_q <= exec_state_tref_i;
       end
       if (wait_state_complete_i) begin
-        rtime_q <= ts_i;
+        rtime_q <= ts_i + TS_W'(wait_state_rtime_delay_i);
+      end else if (wait_state_timeout_i) begin
+        rtime_q <= ts_i + TS_W'(1);
       end
     end
   end
@@ -144,6 +149,10 @@ module eqr_seq_state
         bits_q    <= wait_state_bits_i;
         leak_q    <= wait_state_leak_i;
         flagacc_q <= wait_state_flagacc_i;
+      end else if (wait_state_timeout_i) begin
+        bits_q    <= '0;
+        leak_q    <= '0;
+        flagacc_q <= 1'b1;
       end
       for (int tone = 0; tone < MAX_TONES; tone++) begin
         if (wait_state_last_write_i[tone]) begin

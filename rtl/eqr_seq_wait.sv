@@ -3,7 +3,8 @@
 module eqr_seq_wait
   import eqr_pkg::*;
 #(
-    parameter int COUNTER_W = 4
+    parameter  int COUNTER_W     = 4,
+    localparam int RTIME_DELAY_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,11 +64,13 @@ module eqr_seq_wait
     output logic   [COUNTER_W-1:0] wait_exec_counter_value_o,
 
     // Result capture
-    output logic                 wait_state_complete_o,
-    output logic [MAX_TONES-1:0] wait_state_bits_o,
-    output logic [MAX_TONES-1:0] wait_state_leak_o,
-    output logic                 wait_state_flagacc_o,
-    output logic [MAX_TONES-1:0] wait_state_last_write_o,
+    output logic                     wait_state_complete_o,
+    output logic                     wait_state_timeout_o,
+    output logic [RTIME_DELAY_W-1:0] wait_state_rtime_delay_o,
+    output logic [    MAX_TONES-1:0] wait_state_bits_o,
+    output logic [    MAX_TONES-1:0] wait_state_leak_o,
+    output logic                     wait_state_flagacc_o,
+    output logic [    MAX_TONES-1:0] wait_state_last_write_o,
 
     // Result slots and peer frames
     output logic [ REG_W-1:0] wait_results_shot_o,
@@ -141,6 +144,8 @@ module eqr_seq_wait
   logic wait_hold;
   logic set_done;
   logic wait_complete;
+  logic wait_timeout;
+  logic [RTIME_DELAY_W-1:0] rtime_delay;
   logic peer_active;
   logic read_en;
   logic [PC_W-1:0] read_addr;
@@ -223,6 +228,7 @@ module eqr_seq_wait
     wait_hold            = 1'b0;
     set_done             = 1'b0;
     wait_complete        = 1'b0;
+    wait_timeout         = 1'b0;
     peer_active          = 1'b0;
     read_en              = 1'b0;
     read_addr            = fetch_wait_pc_i + PC_W'(1);
@@ -306,14 +312,20 @@ module eqr_seq_wait
             wait_hold = 1'b0;
           end
         end else if (wait_elapsed == wait_instr.t) begin
-          ir_empty  = 1'b1;
+          wait_timeout = 1'b1;
+          ir_empty = 1'b1;
           wait_hold = 1'b0;
-          read_en   = 1'b1;
+          read_en = 1'b1;
           read_addr = wait_instr.timeout_target;
         end
       end
     end
   end
+
+  // Hold RTIME back to 4 cycles after the start
+  // The delay depends on the cycle count alone, so the late result compare only enables the load.
+  assign rtime_delay = (wait_elapsed >= TOFF_W'(PREFETCH_CYCLES)) ? '0
+      : RTIME_DELAY_W'(PREFETCH_CYCLES) - RTIME_DELAY_W'(wait_elapsed);
 
   // Select the branch successor from the buffer
   always_comb begin
@@ -375,6 +387,8 @@ module eqr_seq_wait
   assign wait_exec_counter_index_o = counter_index;
   assign wait_exec_counter_value_o = counter_value;
   assign wait_state_complete_o = wait_complete;
+  assign wait_state_timeout_o = wait_timeout;
+  assign wait_state_rtime_delay_o = rtime_delay;
   assign wait_state_bits_o = wait_bits;
   assign wait_state_leak_o = wait_leak;
   assign wait_state_flagacc_o = wait_flagacc;

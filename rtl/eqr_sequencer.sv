@@ -61,6 +61,7 @@ module eqr_sequencer
 
   localparam int COUNTER_W = 4;
   localparam int REG_INDEX_W = $clog2(NUM_REGS);
+  localparam int RTIME_DELAY_W = 3;
 
   typedef enum logic [1:0] {
     RUN_HALTED  = 2'd0,
@@ -119,6 +120,8 @@ module eqr_sequencer
   logic [1:0] wait_exec_counter_index;
   logic [COUNTER_W-1:0] wait_exec_counter_value;
   logic wait_complete;
+  logic wait_timeout;
+  logic [RTIME_DELAY_W-1:0] wait_rtime_delay;
   logic [MAX_TONES-1:0] wait_state_bits;
   logic [MAX_TONES-1:0] wait_state_leak;
   logic wait_state_flagacc;
@@ -282,6 +285,8 @@ module eqr_sequencer
       .wait_exec_counter_index_o(wait_exec_counter_index),
       .wait_exec_counter_value_o(wait_exec_counter_value),
       .wait_state_complete_o    (wait_complete),
+      .wait_state_timeout_o     (wait_timeout),
+      .wait_state_rtime_delay_o (wait_rtime_delay),
       .wait_state_bits_o        (wait_state_bits),
       .wait_state_leak_o        (wait_state_leak),
       .wait_state_flagacc_o     (wait_state_flagacc),
@@ -381,6 +386,8 @@ module eqr_sequencer
       .exec_state_tref_write_i   (exec_state_tref_write),
       .exec_state_tref_i         (exec_state_tref),
       .wait_state_complete_i     (wait_complete),
+      .wait_state_timeout_i      (wait_timeout),
+      .wait_state_rtime_delay_i  (wait_rtime_delay),
       .wait_state_bits_i         (wait_state_bits),
       .wait_state_leak_i         (wait_state_leak),
       .wait_state_flagacc_i      (wait_state_flagacc),

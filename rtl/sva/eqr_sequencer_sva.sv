@@ -50,6 +50,11 @@ module eqr_sequencer_sva
     input result_t   [MAX_TONES-1:0] result,
     input null_evt_t                 null_event,
     input logic      [   SHOT_W-1:0] wait_shot,
+    input logic      [     TS_W-1:0] ts,
+    input logic      [     TS_W-1:0] rtime,
+    input logic      [MAX_TONES-1:0] bits,
+    input logic      [MAX_TONES-1:0] leak,
+    input logic                      flagacc,
     input logic      [MAX_TONES-1:0] tones_ready,
     input logic      [MAX_TONES-1:0] tones_flagged,
     input state_e    [MAX_TONES-1:0] tones_state
@@ -169,6 +174,28 @@ module eqr_sequencer_sva
 
   wait_timed_out :
   cover property (@(posedge clk) disable iff (!checks_on_q) timeout_due);
+
+  // RTIME no earlier than 4 cycles after the WAIT started
+  localparam int RTIME_HOLD = 4;
+
+  logic [TS_W-1:0] rtime_expected;
+
+  assign rtime_expected = (age >= (TOFF_W + 1)'(RTIME_HOLD)) ? ts
+      : ts - TS_W'(age) + TS_W'(RTIME_HOLD);
+
+  rtime_at_completion :
+  assert property (@(posedge clk) disable iff (!checks_on_q) wait_complete |=> rtime == $past(
+      rtime_expected
+  ));
+
+  timeout_sets_flag_and_rtime :
+  assert property (@(posedge clk) disable iff (!checks_on_q) timeout_due |=> (rtime == $past(
+      ts
+  ) + TS_W'(1)) && (bits == '0) && (leak == '0) && flagacc);
+
+  early_completion_rtime :
+  cover property (@(posedge clk) disable iff (!checks_on_q)
+    wait_complete && instance_q && (age < (TOFF_W + 1)'(RTIME_HOLD)));
 
   // Word after a WAIT decoded only from the prefetch register
   localparam logic [4:0] OPCODE_BRANCH = 5'd4;
@@ -346,6 +373,11 @@ bind eqr_sequencer eqr_sequencer_sva u_sequencer_sva (
     .result(disc_seq_result_s12_i),
     .null_event(acq_seq_null_i),
     .wait_shot(wait_shot),
+    .ts(ts_i),
+    .rtime(state_exec_rtime),
+    .bits(state_exec_bits),
+    .leak(state_exec_leak),
+    .flagacc(state_exec_flagacc),
     .tones_ready(tones_ready),
     .tones_flagged(tones_flagged),
     .tones_state(tones_state)
