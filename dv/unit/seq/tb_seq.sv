@@ -252,6 +252,7 @@ module tb_seq;
   trig_event_t     expected_trigs    [         $];
   send_event_t     expected_sends    [         $];
   bit              check_sends;
+  bit              wait_must_meet;
 
   // Observations
   trig_event_t     trig_log          [         $];
@@ -347,6 +348,11 @@ module tb_seq;
                                              input bit jumps);
     if (done == start) return done + (jumps ? 3 : 2);
     return (done + 1 > start + 5) ? done + 1 : start + 5;
+  endfunction
+
+  // RTIME of a completed WAIT, held back to 4 cycles after its start
+  function automatic longint rtime_ref(input longint start, input longint done);
+    return (done > start + 4) ? done : start + 4;
   endfunction
 
   function automatic bit is_flagged(int flags);
@@ -837,6 +843,7 @@ module tb_seq;
     ts = TS_W'(48'h0000_0100_0000);
     tests_passed = 0;
     tests_failed = 0;
+    wait_must_meet = 1'b0;
 
     // Give the asynchronous reset a falling edge, because random start values may hold it low
     rst_n = 1'b1;

@@ -276,6 +276,7 @@
     longint first;
     longint start;
     longint done;
+    longint rtime;
     longint next_exec;
     int counter;
     outcome_e outcome;
@@ -313,6 +314,7 @@
     // Completion, timeout or abort from the specification's timing rules
     if (has_result && result_offset <= timeout) begin
       done = (result_offset <= 0) ? start : start + result_offset;
+      rtime = rtime_ref(start, done);
       if (with_branch) begin
         counter = 0;
         outcome = branch_ref(state == 1, state == 2, is_flagged(flags), 1, 1, 0, 0, 0, 0, counter);
@@ -324,10 +326,11 @@
         path_pc = 4;
         channel = 4;
       end
-      if (done + trig_offset >= next_exec + 2) begin
-        expect_trig(done + trig_offset, channel, path_pc, 0);
+      if (rtime + trig_offset >= next_exec + 2) begin
+        expect_trig(rtime + trig_offset, channel, path_pc, 0);
         expect_halt(400);
       end else begin
+        check(!wait_must_meet, "reference predicts LATE for an offset that must be met");
         expected_trigs.delete();
         expect_abort(ABORT_LATE, path_pc, 1, 0);
         run_until(first + 320);
@@ -341,25 +344,39 @@
   endtask
 
   task automatic test_wait_timing();
-    wait_case("WAIT then BRANCH, result during the WAIT, TRIG at RTIME + 3", 100, 1, 10, 1, 0, 3, 1);
-    wait_case("WAIT then BRANCH, fall-through at RTIME + 3", 100, 1, 9, 0, 0, 3, 1);
-    wait_case("WAIT then BRANCH, result before the WAIT, TRIG at RTIME + 7", 100, 1, -5, 1, 0, 7, 1);
-    wait_case("WAIT then BRANCH, result at start + 1, successor at start + 5", 100, 1, 1, 1, 0, 6, 1);
-    wait_case("WAIT then BRANCH, result at start + 1 and RTIME + 5 is late", 100, 1, 1, 1, 0, 5, 1);
-    wait_case("WAIT then BRANCH, result at start + 2 and RTIME + 5", 100, 1, 2, 1, 0, 5, 1);
-    wait_case("WAIT then BRANCH, result at start + 2 and RTIME + 4 is late", 100, 1, 2, 0, 0, 4, 1);
-    wait_case("WAIT result in its start cycle", 100, 1, 0, 1, 0, 7, 1);
+    string outcome_name[3] = '{"fall-through", "taken", "flagged DEFAULT"};
+    int outcome_state[3] = '{0, 1, 1};
+    int outcome_flags[3] = '{0, 0, FLAG_GAP};
 
-    // WAIT done in its start cycle, BRANCH alone in the next cycle
-    wait_case("WAIT done at start, taken BRANCH, TRIG at RTIME + 3 is late", 100, 1, -5, 1, 0, 3, 1);
-    wait_case("WAIT done at start, taken BRANCH, TRIG at RTIME + 4 is late", 100, 1, -5, 1, 0, 4, 1);
-    wait_case("WAIT done at start, taken BRANCH, TRIG at RTIME + 5", 100, 1, -5, 1, 0, 5, 1);
-    wait_case("WAIT done at start, fall-through, TRIG at RTIME + 3 is late", 100, 1, -5, 0, 0, 3, 1);
-    wait_case("WAIT done at start, fall-through, TRIG at RTIME + 4", 100, 1, -5, 0, 0, 4, 1);
-    wait_case("WAIT done at start, flagged, DEFAULT path at RTIME + 5", 100, 1, -5, 1, FLAG_GAP, 5, 1);
-    wait_case("result in the WAIT's start cycle, fall-through at RTIME + 4", 100, 1, 0, 0, 0, 4, 1);
-    wait_case("WAIT without BRANCH, TRIG at RTIME + 3", 100, 1, 6, 1, 0, 3, 0);
-    wait_case("WAIT without BRANCH, TRIG at RTIME + 2 is late", 100, 1, 6, 1, 0, 2, 0);
+    wait_case("WAIT then BRANCH, result at start + 10, TRIG at RTIME + 3", 100, 1, 10, 1, 0, 3, 1);
+    wait_case("WAIT then BRANCH, result at start + 9, fall-through at RTIME + 3", 100, 1, 9, 0, 0, 3,
+              1);
+    wait_case("WAIT then BRANCH, result before the WAIT, TRIG at RTIME + 7", 100, 1, -5, 1, 0, 7, 1);
+
+    // TRIG at RTIME + 3 must be met whenever the WAIT completes
+    wait_must_meet = 1'b1;
+    for (int k = 0; k <= 5; k++) begin
+      for (int path = 0; path < 3; path++) begin
+        wait_case($sformatf("WAIT done at start + %0d, %s BRANCH, TRIG at RTIME + 3", k,
+                            outcome_name[path]), 100, 1, k, outcome_state[path],
+                  outcome_flags[path], 3, 1);
+      end
+    end
+    wait_case("result before the WAIT, taken BRANCH, TRIG at RTIME + 3", 100, 1, -5, 1, 0, 3, 1);
+    wait_case("result before the WAIT, fall-through, TRIG at RTIME + 3", 100, 1, -5, 0, 0, 3, 1);
+    wait_case("WAIT without BRANCH done at start + 6, TRIG at RTIME + 3", 100, 1, 6, 1, 0, 3, 0);
+    wait_case("WAIT without BRANCH done at start, TRIG at RTIME + 3", 100, 1, -5, 1, 0, 3, 0);
+    wait_must_meet = 1'b0;
+
+    // One cycle short of the minimum offset
+    for (int k = 0; k <= 5; k++) begin
+      wait_case($sformatf("WAIT done at start + %0d, taken BRANCH, TRIG at RTIME + 2", k), 100, 1,
+                k, 1, 0, 2, 1);
+      wait_case($sformatf("WAIT done at start + %0d, fall-through, TRIG at RTIME + 2", k), 100, 1,
+                k, 0, 0, 2, 1);
+    end
+    wait_case("WAIT without BRANCH done at start + 6, TRIG at RTIME + 2", 100, 1, 6, 1, 0, 2, 0);
+
     wait_case("result and timeout in the same cycle, result wins", 20, 1, 20, 1, 0, 3, 1);
     wait_case("result one cycle after the timeout", 20, 1, 21, 1, 0, 3, 1);
     wait_case("timeout path at exactly t + 2", 20, 0, 0, 0, 0, 3, 1);
@@ -367,6 +384,90 @@
     wait_case("result and a one-cycle timeout together", 1, 1, 1, 1, 0, 6, 1);
     wait_case("EARLY alone is not flagged", 100, 1, 8, 1, FLAG_EARLY, 3, 1);
     wait_case("flagged result takes the DEFAULT path", 100, 1, 8, 1, FLAG_GAP, 3, 1);
+  endtask
+
+  // Timeout path after an earlier WAIT left BITS set without a BRANCH
+  task automatic timeout_case(string name, int timeout, bit branch_first, int policy,
+                              int trig_offset);
+    longint pulse;
+    longint first;
+    longint start;
+    longint rtime;
+    longint branch_exec;
+    longint next_exec;
+    int counter;
+    outcome_e outcome;
+    int path_pc;
+    int channel;
+    begin_test(name);
+    program_words[0] = seq_enc_setref(BASE_NOW, 0);
+    program_words[1] = seq_enc_measure(BASE_TREF, 1, 1, 0, 0, 0, 1, 32, 300);
+    program_words[2] = seq_enc_measure(BASE_TREF, 2, 2, 0, 1, 0, 1, 32, 320);
+    program_words[3] = seq_enc_waituntil(10);
+    program_words[4] = seq_enc_wait_tones(0, 1, 30, 100);
+    program_words[5] = seq_enc_wait_tones(1, 1, 40, timeout);
+    program_words[6] = seq_enc_halt();
+    program_words[30] = seq_enc_irq(8'h30);
+    program_words[31] = seq_enc_halt();
+    if (branch_first) begin
+      program_words[40] = seq_enc_branch(1, 1, 0, 0, 0, 0, policy, 0, 46, 44);
+      program_words[41] = seq_enc_trig(BASE_RTIME, 4, 41, 0, trig_offset);
+      program_words[42] = seq_enc_jump(60);
+      program_words[44] = seq_enc_trig(BASE_RTIME, 5, 44, 0, trig_offset);
+      program_words[45] = seq_enc_jump(60);
+      program_words[46] = seq_enc_trig(BASE_RTIME, 6, 46, 0, trig_offset);
+      program_words[47] = seq_enc_jump(60);
+    end else begin
+      program_words[40] = seq_enc_trig(BASE_RTIME, 7, 40, 0, trig_offset);
+      program_words[41] = seq_enc_jump(60);
+    end
+    program_words[60] = seq_enc_waituntil(340);
+    program_words[61] = seq_enc_halt();
+    load_program();
+    start_program(0, pulse);
+    first = pulse + 2;
+    expect_trig(first + 300, 1, 1, 0);
+    expect_trig(first + 320, 2, 2, 0);
+
+    // The first WAIT completes at k = 6 with BITS = 1, the second gets no result
+    plan_result(first + 11 + 6, 0, 0, 1, 0);
+    start = first + 11 + 7;
+    rtime = start + timeout + 1;
+    branch_exec = start + timeout + 2;
+    if (branch_first) begin
+      counter = 0;
+      outcome = branch_ref(0, 0, 1, 1, 1, 0, 0, 0, policy, counter);
+      path_pc = (outcome == OUT_TAKEN) ? 44 : (outcome == OUT_FALL) ? 41 : 46;
+      channel = (outcome == OUT_TAKEN) ? 5 : (outcome == OUT_FALL) ? 4 : 6;
+      next_exec = branch_exec + ((path_pc == 41) ? 1 : 2);
+    end else begin
+      outcome = OUT_FALL;
+      path_pc = 40;
+      channel = 7;
+      next_exec = branch_exec;
+    end
+    if (outcome == OUT_ABORT) begin
+      expected_trigs.delete();
+      expect_abort(ABORT_FLAGGED, 40, 0, 0);
+    end else if (rtime + trig_offset >= next_exec + 2) begin
+      expect_trig(rtime + trig_offset, channel, path_pc, 0);
+      expect_halt(600);
+    end else begin
+      expected_trigs.delete();
+      expect_abort(ABORT_LATE, path_pc, 1, 0);
+    end
+    check(irq_soft_count == 0, "the first WAIT timed out");
+    end_test();
+  endtask
+
+  task automatic test_timeout_path();
+    timeout_case("timeout path starts with a TRIG at RTIME + 3", 20, 0, 0, 3);
+    timeout_case("timeout of two cycles, TRIG at RTIME + 3", 2, 0, 0, 3);
+    timeout_case("timeout path starts with a TRIG at RTIME + 2", 20, 0, 0, 2);
+    timeout_case("timeout path BRANCH takes DEFAULT, TRIG at RTIME + 5", 20, 1, 0, 5);
+    timeout_case("timeout path BRANCH takes DEFAULT, TRIG at RTIME + 4", 20, 1, 0, 4);
+    timeout_case("timeout path BRANCH with policy ABORT", 20, 1, 1, 5);
+    timeout_case("timeout of two cycles, BRANCH takes DEFAULT", 2, 1, 0, 5);
   endtask
 
   // Conditional trigger ahead of queued ones
@@ -467,7 +568,7 @@
     // Timeout of the WAIT on shot 4, then the WAIT on shot 0 completes LOST at once
     expect_trig(start + 32 + 5, 7, 21, 0);
     second = start + 32 + 4;
-    expect_trig(second + 7, 10, 36, 0);
+    expect_trig(rtime_ref(second, second) + 7, 10, 36, 0);
     expect_halt(800);
     check(armed_log.size() == 5, "armed shot count");
     foreach (win_log[i]) check(win_log[i].desc.tag.shot == SHOT_W'(i), "shot ids not consecutive");
@@ -527,11 +628,11 @@
       outcome = branch_ref(bits, leak, 0, branch_value[k], tones, branch_parity[k], branch_leak[k],
                            0, 0, counter);
       if (outcome == OUT_TAKEN) begin
-        expect_trig(start + 8, 3, 10 * k + 1, 0);
+        expect_trig(rtime_ref(start, start) + 8, 3, 10 * k + 1, 0);
         start = successor_cycle(start, start, 1) + 1;
       end else begin
-        expect_trig(start + 7, 2, 10 * k, 0);
-        expect_trig(start + 8, 3, 10 * k + 1, 0);
+        expect_trig(rtime_ref(start, start) + 7, 2, 10 * k, 0);
+        expect_trig(rtime_ref(start, start) + 8, 3, 10 * k + 1, 0);
         start = successor_cycle(start, start, 0) + 2;
       end
     end
@@ -914,7 +1015,10 @@
     first = pulse + 2;
     start = first + 1;
     if (outcome_channel == 7) expect_trig(start + 60 + 2 + 5, 7, 21, 0);
-    else expect_trig(start + completion_offset + 7, outcome_channel, 2 * outcome_channel - 4, 0);
+    else begin
+      expect_trig(rtime_ref(start, start + completion_offset) + 7, outcome_channel,
+                  2 * outcome_channel - 4, 0);
+    end
 
     // Each frame arrived 2 cycles before it shows at the queue head
     while (longint'(ts) < start + 80) begin
@@ -1165,8 +1269,9 @@
     plan_result(first + 6, 0, 1, 0, 0);
     if (tones == 3) plan_result(first + 6, 1, 1, 1, 0);
     start = first + 41;
-    expect_trig(start + 7, 6, 10, 0);
-    expect_trig(successor_cycle(start, start, 1) + 1 + 7, 7, 14, 0);
+    expect_trig(rtime_ref(start, start) + 7, 6, 10, 0);
+    start = successor_cycle(start, start, 1) + 1;
+    expect_trig(rtime_ref(start, start) + 7, 7, 14, 0);
     expect_halt(500);
     check(irq_soft_count == 0, "a WAIT timed out");
     end_test();
@@ -1245,7 +1350,7 @@
     // The target's SETREF shows the cycle in which the successor executes
     next_exec = successor_cycle(start, start, 1);
     expect_trig(next_exec + 3, 7, 201, 2);
-    expect_trig(start + 8, 8, 202, 1);
+    expect_trig(rtime_ref(start, start) + 8, 8, 202, 1);
     expect_halt(400);
     check(irq_soft_count == 0, "the WAIT timed out");
     end_test();
@@ -1376,6 +1481,7 @@
     test_order_abort();
     test_full_queue_late();
     test_wait_timing();
+    test_timeout_path();
     test_far_target();
     test_queue_release();
     test_conditional_ahead();
