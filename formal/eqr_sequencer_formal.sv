@@ -178,6 +178,31 @@ module eqr_sequencer_formal
     end
   end
 
+  // Follow RTIME of a completing or timed out WAIT
+  localparam int RTIME_HOLD = 4;
+
+  logic            rtime_check_q;
+  logic            flag_check_q;
+  logic [TS_W-1:0] rtime_expected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtime_check_q    <= 1'b0;
+      flag_check_q     <= 1'b0;
+      rtime_expected_q <= '0;
+    end else begin
+      rtime_check_q <= u_seq.wait_complete || timeout_due;
+      flag_check_q  <= timeout_due;
+      if (timeout_due) begin
+        rtime_expected_q <= ts_i + TS_W'(1);
+      end else if (age >= (TOFF_W + 1)'(RTIME_HOLD)) begin
+        rtime_expected_q <= ts_i;
+      end else begin
+        rtime_expected_q <= ts_i - TS_W'(age) + TS_W'(RTIME_HOLD);
+      end
+    end
+  end
+
   // Check WAIT progress
   always_comb begin
     if (rst_n) begin
@@ -189,6 +214,11 @@ module eqr_sequencer_formal
       timeout_path_at_t_plus_2 :
       assert (!timeout_next_q || leave
           || (u_seq.fetch_core_ir_valid && (u_seq.fetch_core_ir_pc == target_q)));
+      rtime_no_earlier_than_start_plus_4 :
+      assert (!rtime_check_q || (u_seq.state_exec_rtime == rtime_expected_q));
+      timeout_clears_bits_sets_flag :
+      assert (!flag_check_q || ((u_seq.state_exec_bits == '0) && (u_seq.state_exec_leak == '0)
+          && u_seq.state_exec_flagacc));
     end
   end
 
