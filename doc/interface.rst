@@ -961,9 +961,7 @@ in that peer's receive queue:
 On completion BITS bit 0 is set for state 1 and LEAK bit 0 for state 2, and
 FLAGACC is set when the frame's flagged bit or a mark is set. LAST is not
 changed. RTIME, the timeout path and the timing of a joined BRANCH follow the
-rules of a WAIT on tones, so RTIME is the timestamp of the completion cycle or
-of the cycle 4 cycles after the start, whichever is later. Dropping and
-checking take one frame per cycle. A peer at or above NUM_PEERS, or a disabled
+rules of a WAIT on tones. Dropping and checking take one frame per cycle. A peer at or above NUM_PEERS, or a disabled
 peer, aborts with cause PROGRAM.
 
 BRANCH and policies
