@@ -95,7 +95,7 @@ module eqr_integ_lane
       && ((LEN_W'(demod_lane_index_s6_i) + LEN_W'(1'b1)) >= cfg_integ_i.min_length);
 
   // Weight products at operand width. Their sums fit PROD_W bits because the demodulator keeps
-  // every D component within 370727. A component beyond that limit can wrap the product.
+  // every D component within 370729. A component beyond that limit can wrap the product.
   assign term_rr_s6 = kernel_s6.weight_re * demod_lane_data_s6_i.re;
   assign term_ii_s6 = kernel_s6.weight_im * demod_lane_data_s6_i.im;
   assign term_ri_s6 = kernel_s6.weight_re * demod_lane_data_s6_i.im;

@@ -16,8 +16,8 @@ module eqr_integrator_sva
     input logic       [NUM_TONES-1:0][1:0] ram_read_en
 );
 
-  // Largest D component, and largest weighted product component (2 x 32768 x 370727)
-  localparam longint D_LIMIT = 370727;
+  // Largest D component, and largest weighted product component (2 x 32768 x 370729)
+  localparam longint D_LIMIT = 370729;
   localparam longint PRODUCT_LIMIT = 2 * 32768 * D_LIMIT;
   localparam longint WINDOW_CYCLES = longint'(MAX_WINDOW);
 

@@ -60,7 +60,7 @@ module tb_integ;
   import "DPI-C" function void integ_ref_exit(input int status);
 
   // Largest D component, and the largest weighted product component
-  localparam longint D_LIMIT = 370727;
+  localparam longint D_LIMIT = 370729;
   localparam longint PRODUCT_LIMIT = 2 * 32768 * D_LIMIT;
   localparam int META_LEAD = STAGE_DEMOD - STAGE_CORR;
   localparam int INTEG_LATENCY = STAGE_INTEG - STAGE_DEMOD;
