@@ -16,14 +16,32 @@ Tests
    * - Target
      - Contents
    * - ``make model-test``
-     - Known-answer checks of the reference model (CRC-8, NCO table, IQ
-       correction, discriminator, early decision and short end-to-end cases)
+     - Known-answer checks of the reference model (CRC-8, NCO tables and
+       correction, IQ correction, early decision, discriminator, sequencer
+       timing rules and short end-to-end cases), and the model's own bit-true
+       result against its ideal result over a phase sweep
    * - ``make nco-test``
-     - NCO bit-exact against an independent NumPy model, and the spur level
+     - NCO bit-exact against an independent Python model of the tables and the
+       correction, its error against exact sine and cosine, and the spur level
        measured with a NumPy FFT
+   * - ``make integ-test``
+     - Integrator and discriminator against their own C reference: weighting,
+       accumulation at full scale over MAX_WINDOW cycles, threshold shifts 0
+       to 63, the output and z rounding points, bank swaps and reset under
+       traffic
+   * - ``make seq-test``
+     - Sequencer against the test's own program encoder and reference timing:
+       WAIT and BRANCH timing for every completion delay, RTIME, the timeout
+       path, result slots, policies, the trigger queue and aborts
    * - ``make tb-test``
      - Top-level scenarios on fixed seeds, from random initial state, with the
        bound checkers' assertions on
+
+Every record is compared with the model's bit-true result, which must match
+exactly. Every record that carries no OVERRANGE, SATURATED or TIMEBASE flag is
+also compared with the model's ideal result (exact sine and cosine, unrounded
+correction, one rounding at the output), and more than 2 LSB fails the
+scenario. Each scenario prints its largest deviation from the ideal result.
 
 Mutants
 -------
@@ -50,7 +68,17 @@ requirements (``cable_delay``, ``early_first_cycle``, ``result_timeout``,
 finding (see the review table), the targets (``feedback_latency``,
 ``early_latency``, ``accuracy_low``, ``accuracy_mid``, ``accuracy_high``), the
 link, capture and fault mix, and directed cases that close gaps found by
-mutation and coverage. ``make tb-test-ends`` runs the suite, without the three
+mutation and coverage. The precision scenarios (``precision_phase``,
+``precision_band_edge``, ``precision_clip`` and ``precision_resolution``) drive
+the worst cases of the precision bound: full-scale constant input at F = 0
+swept over the phase and within one table bin, full-scale complex weights over
+a full window, the band-edge tone, corrected samples just inside and just
+outside the clip, and the 8 LSB resolution floor. Each also checks its records
+against a closed-form result worked out in the scenario. The settled-rule
+scenarios (``trigger_queue_release``, ``window_queue_release``,
+``timebase_abort_pc`` and ``wait_done_at_once``) check the cycle in which a
+queue entry is freed, the address recorded by each kind of abort, and RTIME
+after a WAIT that completes at once. ``make tb-test-ends`` runs the suite, without the three
 accuracy runs, on NUM_TONES 1, MAX_WINDOW 64 and 512 and NUM_PEERS 0.
 
 Coverage
