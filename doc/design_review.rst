@@ -252,3 +252,101 @@ and N3 was corrected once more when the mixer's designer found a larger case.
        default build. A shorter build cannot use more.
      - ``make tb-test-ends`` (MAX_WINDOW 64 and 512)
 
+
+Review of the sequencer timing change
+-------------------------------------
+
+The program memory's read data was registered before decode, so a BRANCH after
+a WAIT that completes in its first cycle can no longer resolve in that cycle.
+A reviewer who read only the requirements and the changed sequencer sections
+of the specification worked programs through them cycle by cycle. The RTL of
+the registered fetch had been written in parallel and had not landed. The
+fixes below were made in the specification first and then in the RTL and the
+model. Q2 to Q4 and Q7 to Q9 record what the design already did, and Q1 and
+Q6 changed it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - WAIT on a peer, BRANCH, TRIG at RTIME + 4. A frame already waiting
+       completes the WAIT at once and the trigger is met, a frame one or two
+       cycles later makes the same program abort LATE, and a later one meets
+       it again. A LOST tone completes at once as well, so only RTIME + 6 was
+       always safe.
+     - high
+     - RTIME is the timestamp of the completion cycle, or of the cycle 4
+       cycles after the WAIT started when it completes sooner. A TRIG at
+       RTIME + 3 after WAIT and BRANCH is always met, and the feedback latency
+       of a WAIT started in time stays 15 cycles.
+     - ``seq-test``, ``tb:wait_done_at_once``, ``tb:feedback_latency``
+   * - Q2
+     - A joined BRANCH aborts FLAGGED in the cycle a TIMEBASE abort or a host
+       stop takes effect, and a TRIG can be LATE and ORDER at once. The cause,
+       the address and the status bits were undefined.
+     - medium
+     - The instruction's own abort wins over TIMEBASE and stop, HALT wins over
+       stop, TIMEBASE wins over HALT, and LATE is checked before ORDER.
+     - ``seq-test``, ``tb:timebase_abort_pc``
+   * - Q3
+     - An abort in the cycle in which the queue head, due in the next cycle,
+       moves to the output register. Whether the trigger leaves decides
+       whether its window gets a real record or an ABORTED null record.
+     - medium
+     - The discard wins. The trigger never leaves and its window becomes an
+       ABORTED null window. A trigger already in the output register leaves
+       and keeps its window.
+     - ``seq-test``, ``tb:abort_discard``
+   * - Q4
+     - A TRIG stalled on a full queue while the head leaves. It could abort
+       LATE in the cycle the entry frees or in the next one.
+     - medium
+     - A stalled TRIG or MEASURE aborts LATE in the cycle stamped
+       ``t_trig - 1``, even when an entry frees in that cycle.
+     - ``seq-test``, ``tb:trigger_queue_release``
+   * - Q5
+     - A WAIT times out and the first instruction of its timeout path is a
+       TRIG at RTIME + 4. RTIME was not said to change on a timeout, so the
+       TRIG could abort LATE.
+     - medium
+     - A timeout sets RTIME to the timestamp of the cycle after the timeout,
+       so a TRIG at RTIME + 3 on the timeout path is met.
+     - ``seq-test``, ``tb:wait_done_at_once``
+   * - Q6
+     - WAIT on shot A with no BRANCH after it, a WAIT on shot B that times
+       out, and a BRANCH on the timeout path. The BRANCH acts on shot A's
+       state with FLAGACC clear, so a missing result drives a branch
+       silently.
+     - medium
+     - A timeout clears BITS and LEAK and sets FLAGACC, so a BRANCH on the
+       timeout path takes its flag policy.
+     - ``seq-test``, ``tb:wait_done_at_once``
+   * - Q7
+     - A forward timebase jump leaves a trigger of the old timebase in the
+       output register or at the queue head during the two cycles before the
+       discard.
+     - medium
+     - The trigger in the output register leaves in the jump cycle. A passed
+       trigger never leaves and holds the queue head until the discard.
+     - ``tb:timebase_abort_pc``
+   * - Q8
+     - "Whose next instruction is not the one after it" reads as the next in
+       time or the next in address, which changes the successor's cycle after
+       a taken BRANCH to the following address.
+     - low
+     - The rule names the following address.
+     - ``tb:branch_timing``
+   * - Q9
+     - A WAIT stays in the execute stage until its successor enters, yet the
+       timeout rule has it leave earlier, and the held cycles did not say
+       whether the WAIT acts again.
+     - low
+     - A completed WAIT has no further effect while it is held, and the
+       timeout case is stated as the exception.
+     - ``tb:timebase_abort_pc``
