@@ -262,8 +262,8 @@ A reviewer who read only the requirements and the changed sequencer sections
 of the specification worked programs through them cycle by cycle. The RTL of
 the registered fetch had been written in parallel and had not landed. The
 fixes below were made in the specification first and then in the RTL and the
-model. Q2 to Q4 and Q7 to Q9 record what the design already did, and Q1 and
-Q6 changed it.
+model. Q2 to Q4 and Q7 to Q9 record what the design already did, and Q1, Q5
+and Q6 changed it.
 
 .. list-table::
    :header-rows: 1
