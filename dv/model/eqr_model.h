@@ -295,6 +295,7 @@ struct model {
   unsigned wait_hold_pc;
   int64_t wait_hold_until;
   int64_t stop_tick;
+  int64_t halt_tick;
   int64_t tref_load_tick;
   int64_t run_tick;
   int64_t last_irq_tick;

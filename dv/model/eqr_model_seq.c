@@ -47,6 +47,7 @@ void eqr_seq_reset(void) {
   eqr_m.wait_started = 0;
   eqr_m.wait_hold_until = -1;
   eqr_m.stop_tick = -1;
+  eqr_m.halt_tick = -1;
   eqr_m.tref_load_tick = -1;
   eqr_m.run_tick = 0;
   memset(eqr_m.reg, 0, sizeof(eqr_m.reg));
@@ -315,6 +316,13 @@ static void do_branch(uint64_t inst, int64_t wait_start) {
   advance(next, next_tick);
 }
 
+/* Set RTIME no earlier than the cycle 4 cycles after the WAIT started */
+static void set_rtime(void) {
+  int64_t ahead = eqr_m.wait_start_tick + 4 - eqr_m.tick;
+  if (ahead < 0) ahead = 0;
+  eqr_m.rtime = (int64_t)(((uint64_t)eqr_m.ts + (uint64_t)ahead) & TS_MASK);
+}
+
 /* WAIT on tones: 1 when complete */
 static int wait_tones(uint64_t inst) {
   unsigned tones = F_TONES(inst);
@@ -351,7 +359,7 @@ static int wait_tones(uint64_t inst) {
   eqr_m.bits = bits;
   eqr_m.leak = leak;
   eqr_m.flagacc |= flagged;
-  eqr_m.rtime = eqr_m.ts;
+  set_rtime();
   return 1;
 }
 
@@ -374,7 +382,7 @@ static int wait_peer(uint64_t inst) {
   eqr_m.bits = head->state == STATE_1 ? 1 : 0;
   eqr_m.leak = head->state == STATE_LEAK ? 1 : 0;
   eqr_m.flagacc |= head->flagged || head->marks || ahead != 0;
-  eqr_m.rtime = eqr_m.ts;
+  set_rtime();
   eqr_link_pop(peer);
   return 1;
 }
@@ -419,6 +427,11 @@ static void do_wait(uint64_t inst) {
   if (eqr_m.tick >= start + (int64_t)F_T(inst)) {
     eqr_m.wait_started = 0;
     eqr_m.timeouts++;
+
+    /* Clear the bits and flag the path, so that a BRANCH there takes its policy; LAST is kept */
+    eqr_m.bits = eqr_m.leak = 0;
+    eqr_m.flagacc = 1;
+    eqr_m.rtime = (int64_t)(((uint64_t)eqr_m.ts + 1) & TS_MASK);
     advance(F_TIMEOUT_TARGET(inst), start + (int64_t)F_T(inst) + 2);
     return;
   }
@@ -437,7 +450,7 @@ static void execute(void) {
     case OP_HALT:
       eqr_m.seq_state = SEQ_HALTED;
       eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
-      eqr_event(eqr_m.tick, -1, 0, IRQ_HALT, 0);
+      eqr_m.halt_tick = eqr_m.tick;
       break;
 
     case OP_TRIG: {
@@ -533,8 +546,13 @@ static void timebase_abort(unsigned pc) {
   eqr_windows_timebase();
   discard_triggers(0, 1);
 
-  /* In the cycle after the START write the program is not running yet, so it starts as usual */
-  if (eqr_m.seq_state == SEQ_RUNNING && eqr_m.tick >= eqr_m.run_tick) abort_at(CAUSE_TIMEBASE, pc);
+  /* In the cycle after the START write the program is not running yet, so it starts as usual. A HALT
+     in this cycle loses to the abort, which records the HALT's address */
+  int halting = eqr_m.seq_state == SEQ_HALTED && eqr_m.halt_tick == eqr_m.tick;
+  if ((eqr_m.seq_state == SEQ_RUNNING || halting) && eqr_m.tick >= eqr_m.run_tick) {
+    eqr_m.halt_tick = -1;
+    abort_at(CAUSE_TIMEBASE, pc);
+  }
 }
 
 void eqr_seq_cycle(void) {
@@ -549,7 +567,13 @@ void eqr_seq_cycle(void) {
   /* Apply a jump two cycles late, after this cycle's instruction */
   if (eqr_m.tick == eqr_m.jump_ticks[0] + 2 || eqr_m.tick == eqr_m.jump_ticks[1] + 2) timebase_abort(pc);
 
-  /* The stop acts after this cycle's instruction, so an abort in the same cycle wins */
+  /* Raise HALT only once no abort has taken its place */
+  if (eqr_m.halt_tick == eqr_m.tick) {
+    eqr_m.halt_tick = -1;
+    eqr_event(eqr_m.tick, -1, 0, IRQ_HALT, 0);
+  }
+
+  /* The stop acts after this cycle's instruction, so an abort or HALT in the same cycle wins */
   if (eqr_m.tick == eqr_m.stop_tick) {
     eqr_m.stop_tick = -1;
     if (eqr_m.seq_state == SEQ_RUNNING) {
@@ -567,18 +591,25 @@ void eqr_seq_cycle(void) {
 void eqr_seq_jump(int64_t previous_ts) {
   int64_t leaving = (int64_t)(((uint64_t)previous_ts + 1) & TS_MASK);
   int kept = 0;
+  int passed = 0;
 
   /* Let the trigger in the output register go */
   for (int i = 0; i < eqr_m.trig_count; i++)
     if (eqr_m.trig_queue[i].time != leaving) eqr_m.trig_queue[kept++] = eqr_m.trig_queue[i];
   eqr_m.trig_count = kept;
 
-  /* A trigger the new timebase has already passed can never meet its time, so it keeps its entry
-     until the discard but is never issued */
-  for (int i = 0; i < eqr_m.trig_count; i++) {
+  /* A trigger the new timebase has already passed never leaves and holds the queue head until the
+     discard, so no trigger behind it leaves either. Every entry keeps its place until then */
+  for (int i = 0; i < eqr_m.trig_count; i++)
+    if (eqr_m.trig_queue[i].time <= eqr_m.ts) passed = 1;
+  for (int i = 0; i < eqr_m.trig_count && passed; i++) {
     struct trigger *entry = &eqr_m.trig_queue[i];
-    if (entry->time > eqr_m.ts || entry->stranded) continue;
+    if (entry->stranded) continue;
     entry->stranded = 1;
     remove_out(entry->time);
   }
+
+  /* The output register is on the port in the jump cycle, whatever its new timestamp */
+  for (int i = 0; i < eqr_m.trig_out_count; i++)
+    if (eqr_m.trig_out[i].time == leaving) eqr_m.trig_out[i].time = eqr_m.ts;
 }

@@ -574,7 +574,7 @@ static void test_link(void) {
   int channel, waveform, offset;
   int got = eqr_model_pop_trigger(&ts, &channel, &waveform, &offset);
   check(got && channel == 9, "marked frame takes the policy path");
-  check_value(ts - start_ts, 12, "policy path trigger time");
+  check_value(ts - start_ts, 14, "policy path trigger time, RTIME 4 cycles after the WAIT start");
 
   uint32_t count;
   apb(0, (int)EQR_ERR(EQR_ERR_CRC), 0, &count);
@@ -644,17 +644,17 @@ struct wait_case {
   const char *title;
 };
 
-/* TREF is start + 13, the window's last ADC cycle start + 46 and its result is in the slot at start + 58 */
+/* TREF is start + 13, the window's last ADC cycle start + 46 and its result is in the slot at start + 58.
+   A WAIT starting at start + 14 + w sets RTIME to start + 58 or 4 cycles after its start */
 static const struct wait_case wait_cases[] = {
-    {60, 0, 4, 78, "WAIT done at once, BRANCH falls through, TRIG at RTIME + 4"},
-    {60, 0, 3, -5, "WAIT done at once, BRANCH falls through, TRIG at RTIME + 3 is late"},
-    {60, 1, 5, 79, "WAIT done at once, BRANCH taken, TRIG at RTIME + 5"},
-    {60, 1, 4, -7, "WAIT done at once, BRANCH taken, TRIG at RTIME + 4 is late"},
-    {43, 1, 6, 64, "WAIT done 1 cycle after its start, TRIG at RTIME + 6"},
-    {42, 0, 5, 63, "WAIT done 2 cycles after its start, TRIG at RTIME + 5"},
-    {42, 0, 4, -5, "WAIT done 2 cycles after its start, TRIG at RTIME + 4 is late"},
-    {41, 1, 4, 62, "WAIT done 3 cycles after its start, TRIG at RTIME + 4"},
+    {60, 0, 3, 81, "WAIT done at once, BRANCH falls through, TRIG at RTIME + 3"},
+    {60, 1, 3, 81, "WAIT done at once, BRANCH taken, TRIG at RTIME + 3"},
+    {43, 1, 3, 64, "WAIT done 1 cycle after its start, TRIG at RTIME + 3"},
+    {42, 0, 3, 63, "WAIT done 2 cycles after its start, TRIG at RTIME + 3"},
+    {42, 0, 2, -5, "WAIT done 2 cycles after its start, TRIG at RTIME + 2 is late"},
+    {41, 1, 3, 62, "WAIT done 3 cycles after its start, TRIG at RTIME + 3"},
     {40, 0, 3, 61, "WAIT done 4 cycles after its start, TRIG at RTIME + 3"},
+    {35, 1, 3, 61, "WAIT done 9 cycles after its start, TRIG at RTIME + 3"},
 };
 
 static void test_wait_timing(void) {
@@ -968,6 +968,195 @@ static void test_timebase_discard(void) {
   check_abort(read_status(), EQR_ABORT_TIMEBASE, 6, "abort on the SET at slot 23");
 }
 
+/* Timeout path: BITS and LEAK cleared, FLAGACC set, LAST kept, RTIME the cycle after the timeout */
+#define TIMEOUT_PATH 9
+
+struct timeout_case {
+  uint64_t path;
+  int channel;
+  int expect;
+  unsigned cause;
+  const char *title;
+};
+
+static uint64_t branch_policy(unsigned policy, int limit) {
+  return EQR_F_OP(EQR_OP_BRANCH) | EQR_F_VALUE(1) | EQR_F_MASK(1) | EQR_F_POLICY(policy) | EQR_F_LIMIT(limit) |
+         EQR_F_REPEAT_TARGET(14) | EQR_F_POLICY_TARGET(12) | EQR_F_TAKEN_TARGET(16);
+}
+
+/* The first WAIT completes at start + 58 with tone 0 in state 1, the second starts at start + 60 and
+   times out at start + 65, so RTIME is start + 66 and the path starts at start + 67 */
+static void test_timeout_path(void) {
+  printf("sequencer: timeout path registers and its first instruction\n");
+  const struct timeout_case cases[] = {
+      {trig_rtime(4, 3), 4, 69, 0, "TRIG at RTIME + 3 as the first instruction"},
+      {branch_policy(EQR_POLICY_DEFAULT, 0), 5, 71, 0, "BRANCH takes its DEFAULT policy"},
+      {branch_policy(EQR_POLICY_ABORT, 0), -1, 0, EQR_ABORT_FLAGGED, "BRANCH takes its ABORT policy"},
+      {branch_policy(EQR_POLICY_REPEAT_THEN_DEFAULT, 1), 6, 71, 0, "BRANCH takes its REPEAT policy"},
+      {branch_policy(EQR_POLICY_REPEAT_THEN_ABORT, 0), -1, 0, EQR_ABORT_FLAGGED,
+       "BRANCH at its repeat limit aborts"},
+  };
+  for (int c = 0; c < (int)(sizeof(cases) / sizeof(cases[0])); c++) {
+    start_from_reset();
+    load_calibration(0);
+    uint64_t program[] = {
+        setref_now(10),
+        measure(0, 32),
+        wait_tone(100, 20),
+        measure(100, 32),
+        wait_tone(5, TIMEOUT_PATH),
+        op_word(EQR_OP_HALT),
+        op_word(EQR_OP_HALT),
+        op_word(EQR_OP_HALT),
+        op_word(EQR_OP_HALT),
+        cases[c].path,
+        EQR_F_OP(EQR_OP_SEND) | EQR_F_SEND_TONE(0),
+        op_word(EQR_OP_HALT),
+        trig_rtime(5, 5),
+        op_word(EQR_OP_HALT),
+        trig_rtime(6, 5),
+        op_word(EQR_OP_HALT),
+        trig_rtime(7, 5),
+        op_word(EQR_OP_HALT),
+    };
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    int64_t start_ts = start_program(0);
+    run(200);
+
+    int64_t ts, fired[8];
+    int channel, waveform, offset;
+    for (int k = 0; k < 8; k++) fired[k] = -1;
+    while (eqr_model_pop_trigger(&ts, &channel, &waveform, &offset))
+      if (channel < 8 && fired[channel] < 0) fired[channel] = ts;
+    char text[160];
+    check_value(fired[7], -1, "the bits of the earlier WAIT take no branch");
+    if (cases[c].channel < 0) {
+      check_abort(read_status(), cases[c].cause, TIMEOUT_PATH, cases[c].title);
+      continue;
+    }
+    snprintf(text, sizeof(text), "%s: trigger at start + %d", cases[c].title, cases[c].expect);
+    check_value(fired[cases[c].channel] - start_ts, cases[c].expect, text);
+    if (c == 0) {
+      int frame;
+      check(eqr_model_pop_frame(&ts, &frame), "SEND on the timeout path predicted");
+      check_value(frame, eqr_frame(0, 1, 0), "LAST keeps state 1 of the earlier WAIT");
+    }
+  }
+}
+
+/* A trigger in the output register at a jump, and a passed trigger holding the queue head */
+static void test_jump_passed_head(void) {
+  printf("sequencer: passed trigger at the queue head after a forward jump\n");
+
+  /* The clock jumps at slot 21 to N = TREF + 21 + SKIP, so slot 25 has passed */
+  uint64_t program[] = {
+      setref_now(0),
+      trig_tref(1, 21),
+      trig_tref(2, 25),
+      trig_tref(3, 22 + SKIP),
+      trig_tref(4, 23 + SKIP),
+      waituntil(40),
+      op_word(EQR_OP_HALT),
+  };
+  start_from_reset();
+  load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+  int64_t start_ts = start_program(0);
+  int64_t tref = start_ts + 3;
+  run(22);
+  int64_t jump = tref + 21 + SKIP;
+  bench_ts = jump;
+  run(40);
+
+  int64_t fired[5];
+  for (int channel = 1; channel <= 4; channel++) fired[channel] = -1;
+  int64_t ts;
+  int channel, waveform, offset;
+  while (eqr_model_pop_trigger(&ts, &channel, &waveform, &offset))
+    if (channel >= 1 && channel <= 4 && fired[channel] < 0) fired[channel] = ts;
+  check_value(fired[1], jump, "trigger in the output register is on the port in the jump cycle");
+  check_value(fired[2], -1, "passed trigger never leaves");
+  check_value(fired[3], -1, "trigger at N + 1 behind it does not leave");
+  check_value(fired[4], -1, "trigger at N + 2 behind it does not leave");
+  check_abort(read_status(), EQR_ABORT_TIMEBASE, 5, "abort on the WAITUNTIL");
+
+  /* Backward jump: the output register still goes, on the new timestamp */
+  start_from_reset();
+  load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+  start_ts = start_program(0);
+  run(22);
+  bench_ts = JUMP_TS;
+  run(40);
+  for (int k = 1; k <= 4; k++) fired[k] = -1;
+  while (eqr_model_pop_trigger(&ts, &channel, &waveform, &offset))
+    if (channel >= 1 && channel <= 4 && fired[channel] < 0) fired[channel] = ts;
+  check_value(fired[1], JUMP_TS, "output register after a backward jump");
+  check_value(fired[2] + fired[3] + fired[4], -3, "queued triggers discarded");
+}
+
+/* HALT and a TIMEBASE abort in the same cycle, and the queue head at an abort */
+static void test_abort_meetings(void) {
+  printf("sequencer: requests that meet\n");
+  uint64_t program[] = {
+      op_word(EQR_OP_HALT),
+      set_reg(7, 1),
+      set_reg(7, 2),
+      op_word(EQR_OP_HALT),
+  };
+  static const int aborts[] = {4, 5, 6};
+  for (int c = 0; c < 3; c++) {
+    start_from_reset();
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    apb(1, EQR_START_PC, 1, NULL);
+    apb(1, EQR_IRQ_STATUS, 0x3F, NULL);
+    apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+    run(aborts[c] - 4);
+    bench_ts = JUMP_TS;
+    run(30);
+    uint32_t status = read_status(), irq, count;
+    apb(0, EQR_IRQ_STATUS, 0, &irq);
+    apb(0, (int)EQR_ERR(EQR_ERR_ABORTED), 0, &count);
+    if (aborts[c] == 6) {
+      check_value(status & 3, EQR_STATE_HALTED, "jump after the HALT finds no program");
+      check_value(irq & (EQR_IRQ_HALT | EQR_IRQ_ABORT), EQR_IRQ_HALT, "HALT raised");
+      continue;
+    }
+    check_abort(status, EQR_ABORT_TIMEBASE, (unsigned)aborts[c] - 2,
+                aborts[c] == 5 ? "TIMEBASE abort wins over HALT" : "TIMEBASE abort on the SET");
+    check_value(irq & (EQR_IRQ_HALT | EQR_IRQ_ABORT), EQR_IRQ_ABORT, "ABORT raised, HALT not");
+    check_value(count, 1, "one abort counted");
+  }
+
+  /* A LATE TRIG at the cycle the head moves to the output register discards it; a cycle later it leaves */
+  for (int late = 0; late < 2; late++) {
+    start_from_reset();
+    uint64_t head[] = {setref_now(0), trig_tref(1, 20), waituntil(18 + late), trig_tref(2, 0), op_word(EQR_OP_HALT)};
+    load_words(head, 5);
+    start_program(0);
+    run(60);
+    int64_t fired = trigger_on(1);
+    check_abort(read_status(), EQR_ABORT_LATE, 3, "LATE TRIG");
+    check(late ? fired >= 0 : fired < 0,
+          late ? "head in the output register before the abort leaves" : "head moving at the abort is discarded");
+  }
+
+  /* A stalled TRIG for the first queued trigger's time aborts LATE, not ORDER, in the cycle that trigger leaves */
+  start_from_reset();
+  int64_t start_ts = queue_program(40);
+  run(200);
+  check_value(trigger_on(1), -1, "queue head moving at the LATE abort is discarded");
+  check_abort(read_status(), EQR_ABORT_LATE, 17, "stalled TRIG that is both LATE and ORDER");
+  uint32_t count;
+  apb(0, (int)EQR_ERR(EQR_ERR_ORDER), 0, &count);
+  check_value(count, 0, "not counted as ORDER");
+  (void)start_ts;
+
+  /* A stalled TRIG whose time is taken aborts ORDER once the entry is free */
+  start_from_reset();
+  queue_program(43);
+  run(200);
+  check_abort(read_status(), EQR_ABORT_ORDER, 17, "stalled TRIG for a taken time");
+}
+
 static void test_registers(void) {
   printf("registers: read-back and bus errors\n");
   start_from_reset();
@@ -1008,6 +1197,9 @@ int main(void) {
   test_timebase_wait();
   test_timebase_at_start();
   test_timebase_discard();
+  test_timeout_path();
+  test_jump_passed_head();
+  test_abort_meetings();
   test_registers();
   eqr_model_report();
   printf("%d passed, %d failed\n", passed, failed);
