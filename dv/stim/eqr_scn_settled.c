@@ -93,16 +93,21 @@ static void check_null_shot(unsigned shot, unsigned cause) {
 struct queue_run {
   int tail_time;
   int measure;
-  int accepted;
+  unsigned cause;
+  int left;
   const char *title;
 };
 
-/* The first trigger is due at TREF + 40, leaves the queue at TREF + 39 and frees its entry for TREF + 40 */
+/* The first trigger is due at TREF + 40, leaves the queue at TREF + 39 and frees its entry for TREF + 40.
+   An abort at TREF + 39 discards it with the rest of the queue, one at TREF + 40 lets it go */
 static const struct queue_run queue_runs[] = {
-    {300, 0, 1, "TRIG stalls on the full queue and takes the entry in the cycle of the first trigger"},
-    {QUEUE_FIRST + 2, 0, 1, "stalled TRIG for 2 cycles after the first trigger is accepted"},
-    {QUEUE_FIRST + 1, 0, 0, "stalled TRIG for 1 cycle after the first trigger aborts LATE"},
-    {300, 1, 1, "MEASURE stalls on the full queue and takes the entry in the cycle of the first trigger"},
+    {300, 0, 0, QUEUE_DEPTH, "TRIG stalls on the full queue and takes the entry in the cycle of the first trigger"},
+    {QUEUE_FIRST + 2, 0, 0, QUEUE_DEPTH, "stalled TRIG for 2 cycles after the first trigger is accepted"},
+    {QUEUE_FIRST + 1, 0, EQR_ABORT_LATE, 1, "stalled TRIG for 1 cycle after the first trigger aborts LATE"},
+    {300, 1, 0, QUEUE_DEPTH, "MEASURE stalls on the full queue and takes the entry in the cycle of the first trigger"},
+    {QUEUE_FIRST, 0, EQR_ABORT_LATE, 0, "stalled TRIG for the first trigger's time aborts LATE as that trigger leaves"},
+    {QUEUE_FIRST, 1, EQR_ABORT_LATE, 0, "stalled MEASURE for the first trigger's time aborts LATE as that trigger leaves"},
+    {QUEUE_FIRST + QUEUE_SPACING, 0, EQR_ABORT_ORDER, 1, "stalled TRIG for a taken time aborts ORDER once an entry is free"},
 };
 
 #define QUEUE_RUNS ((int)(sizeof queue_runs / sizeof queue_runs[0]))
@@ -112,6 +117,8 @@ static void build_trigger_queue_release(void) {
   load_calibration();
   int mask = all_tones(scenario_tones);
   int measures = 0;
+  int lates = 0;
+  int orders = 0;
 
   for (int run = 0; run < QUEUE_RUNS; run++) {
     const struct queue_run *entry = &queue_runs[run];
@@ -135,18 +142,22 @@ static void build_trigger_queue_release(void) {
     note(entry->title);
     start_program(0);
     idle(4);
-    if (entry->accepted) {
+    if (entry->cause == 0) {
       wait_halt(20000, EQR_STATE_HALTED);
+      measures += entry->measure;
     } else {
       wait_halt(20000, EQR_STATE_ABORTED);
-      expect_abort(EQR_ABORT_LATE, QUEUE_TAIL_PC);
+      expect_abort(entry->cause, QUEUE_TAIL_PC);
+      lates += entry->cause == EQR_ABORT_LATE;
+      orders += entry->cause == EQR_ABORT_ORDER;
     }
     drain(20000);
-    measures += entry->measure;
   }
-  expect_counter(EQR_ERR_LATE, 1);
-  expect_counter(EQR_ERR_ORDER, 0);
-  expect_counter(EQR_ERR_ABORTED, 1);
+
+  /* A request that is both LATE and ORDER counts as late only */
+  expect_counter(EQR_ERR_LATE, (uint32_t)lates);
+  expect_counter(EQR_ERR_ORDER, (uint32_t)orders);
+  expect_counter(EQR_ERR_ABORTED, (uint32_t)(lates + orders));
   expected_records = measures * scenario_tones;
 }
 
@@ -154,6 +165,14 @@ static void finish_trigger_queue_release(void) {
   for (int run = 0; run < QUEUE_RUNS; run++) {
     const struct queue_run *entry = &queue_runs[run];
     int64_t first = trigger_time(MARKER_CHANNEL, 32 * run);
+    if (entry->left == 0) {
+      int left = 0;
+      for (int slot = 0; slot < QUEUE_DEPTH; slot++) left += trigger_time(MARKER_CHANNEL, 32 * run + slot) >= 0;
+      int64_t tail = entry->measure ? -1 : trigger_time(CONDITIONAL_CHANNEL, QUEUE_TAIL + run);
+      checkf(left == 0 && tail < 0 && trigger_time(CONDITIONAL_CHANNEL, QUEUE_MARK + run) < 0,
+             "run %d: %d queued triggers left, expected none", run, left);
+      continue;
+    }
     if (first < 0) {
       checkf(0, "run %d: first queued trigger never left", run);
       continue;
@@ -169,12 +188,12 @@ static void finish_trigger_queue_release(void) {
       checkf(seen == tref + QUEUE_FIRST + QUEUE_SPACING * slot, "run %d: queued trigger %d at TREF + %lld", run,
              slot, (long long)(seen - tref));
     }
-    checkf(left == (entry->accepted ? QUEUE_DEPTH : 1), "run %d: %d queued triggers left", run, left);
+    checkf(left == entry->left, "run %d: %d queued triggers left, expected %d", run, left, entry->left);
 
     int64_t tail = entry->measure ? readout_time(0) : trigger_time(CONDITIONAL_CHANNEL, QUEUE_TAIL + run);
     int64_t mark = trigger_time(CONDITIONAL_CHANNEL, QUEUE_MARK + run);
-    if (!entry->accepted) {
-      checkf(tail < 0 && mark < 0, "run %d: the late TRIG and everything after it never leave", run);
+    if (entry->cause != 0) {
+      checkf(tail < 0 && mark < 0, "run %d: the aborted request and everything after it never leave", run);
       continue;
     }
     checkf(tail == tref + entry->tail_time, "run %d: stalled request leaves at TREF + %lld, expected + %d", run,
@@ -185,6 +204,7 @@ static void finish_trigger_queue_release(void) {
     checkf(mark == want, "run %d: stalled request executes at TREF + %lld, expected + %d", run,
            (long long)(mark - tref - 1 - QUEUE_MARK_TIME - (entry->measure ? 300 : 0)), QUEUE_FIRST);
   }
+  checkf(readout_time(1) < 0, "only the accepted MEASURE sends a readout trigger");
 }
 
 /* Window queue: four queued windows, and a fifth MEASURE arriving around the oldest one's release */
@@ -552,10 +572,17 @@ static void finish_timebase_abort_pc(void) {
          (long long)(started - JUMP_TARGET));
 }
 
-/* WAIT whose result is already in the slots, or arrives 1 to 4 cycles after the WAIT starts */
+/* WAIT whose result is already there, or arrives 1 to 9 cycles after the WAIT starts */
 #define FEEDBACK_MARK 0x50
+#define PEER_MARK 0x58
+#define PEER_CUE 0x6F
+#define PEER_DELAY 20
+#define PEER_PORT 0
+#define PEER_REG 2
+#define PEER_ENTRY 10
 
 struct wait_run {
+  int peer;
   int wait_until;
   int taken;
   int offset;
@@ -563,42 +590,100 @@ struct wait_run {
   const char *title;
 };
 
-/* The first instruction runs at slot 0, TREF is slot 10, the window's last sample is on the port at
-   slot 47 and its results reach the slots at slot 59, so a WAIT starting at slot 11 + w has waited
-   59 - 11 - w cycles; trigger gives the dependent trigger's slot, or -1 for a LATE abort */
+/* The first instruction runs at slot 0 and TREF is slot 10. A WAIT that starts at slot s sets RTIME to
+   its completion slot or s + 4, whichever is later, and trigger gives the slot of RTIME + offset, or -1
+   for a LATE abort. The window's last sample is on the port at slot 47 and its results reach the slots
+   at slot 59, so a tone WAIT starting at slot 11 + w completes 48 - w cycles after its start. The peer
+   frame is on its port at slot 30 and visible at slot 32, so a peer WAIT completes 21 - w cycles after
+   its start */
 static const struct wait_run wait_runs[] = {
-    {60, 0, 3, -1, "WAIT done at once, BRANCH falls through, TRIG at RTIME + 3 is late"},
-    {60, 0, 4, 75, "WAIT done at once, BRANCH falls through, TRIG at RTIME + 4"},
-    {60, 1, 4, -1, "WAIT done at once, BRANCH taken, TRIG at RTIME + 4 is late"},
-    {60, 1, 5, 76, "WAIT done at once, BRANCH taken, TRIG at RTIME + 5"},
-    {47, 1, 6, 65, "WAIT done 1 cycle after its start, TRIG at RTIME + 6"},
-    {46, 0, 4, -1, "WAIT done 2 cycles after its start, TRIG at RTIME + 4 is late"},
-    {46, 0, 5, 64, "WAIT done 2 cycles after its start, TRIG at RTIME + 5"},
-    {45, 1, 4, 63, "WAIT done 3 cycles after its start, TRIG at RTIME + 4"},
-    {44, 0, 3, 62, "WAIT done 4 cycles after its start, TRIG at RTIME + 3"},
+    {0, 60, 0, 3, 78, "tone WAIT done at once, BRANCH falls through, TRIG at RTIME + 3"},
+    {0, 60, 1, 3, 78, "tone WAIT done at once, BRANCH taken, TRIG at RTIME + 3"},
+    {0, 47, 1, 3, 65, "tone WAIT done 1 cycle after its start, TRIG at RTIME + 3"},
+    {0, 46, 0, 3, 64, "tone WAIT done 2 cycles after its start, TRIG at RTIME + 3"},
+    {0, 45, 1, 3, 63, "tone WAIT done 3 cycles after its start, TRIG at RTIME + 3"},
+    {0, 44, 0, 3, 62, "tone WAIT done 4 cycles after its start, TRIG at RTIME + 3"},
+    {0, 39, 1, 3, 62, "tone WAIT done 9 cycles after its start, TRIG at RTIME + 3"},
+    {0, 46, 0, 2, -1, "tone WAIT done 2 cycles after its start, TRIG at RTIME + 2 is late"},
+    {1, 21, 0, 3, 39, "peer WAIT done at once, BRANCH falls through, TRIG at RTIME + 3"},
+    {1, 21, 1, 3, 39, "peer WAIT done at once, BRANCH taken, TRIG at RTIME + 3"},
+    {1, 20, 0, 3, 38, "peer WAIT done 1 cycle after its start, TRIG at RTIME + 3"},
+    {1, 19, 1, 3, 37, "peer WAIT done 2 cycles after its start, TRIG at RTIME + 3"},
+    {1, 18, 0, 3, 36, "peer WAIT done 3 cycles after its start, TRIG at RTIME + 3"},
+    {1, 17, 1, 3, 35, "peer WAIT done 4 cycles after its start, TRIG at RTIME + 3"},
+    {1, 12, 0, 3, 35, "peer WAIT done 9 cycles after its start, TRIG at RTIME + 3"},
 };
 
 #define WAIT_RUNS ((int)(sizeof wait_runs / sizeof wait_runs[0]))
 #define SLOT_TREF 10
 #define SLOT_LAST_SAMPLE 47
 
+/* Frame in state 0, unflagged, with its CRC-8 (polynomial 0x2F, MSB first, initial 0xFF) */
+static int peer_frame(int seq) {
+  unsigned upper = (unsigned)(seq & 15) << 4;
+  unsigned crc = 0xFF;
+  for (int bit = 7; bit >= 0; bit--) {
+    unsigned feedback = ((crc >> 7) ^ (upper >> bit)) & 1;
+    crc = (crc << 1) & 0xFF;
+    if (feedback) crc ^= 0x2F;
+  }
+  return (int)(upper << 8 | crc);
+}
+
+static uint64_t ins_wait_peer(int port, int reg, uint32_t earliest, uint32_t timeout, int timeout_target) {
+  return EQR_F_OP(EQR_OP_WAIT) | EQR_F_PEER_MODE(1) | EQR_F_EARLIEST(earliest) | EQR_F_PEER(port) |
+         EQR_F_REG(reg) | EQR_F_TIMEOUT_TARGET(timeout_target) | EQR_F_T(timeout);
+}
+
+static int peer_cues_read;
+static int peer_frames_sent;
+static int64_t peer_due;
+
+/* Put one frame on the peer port PEER_DELAY cycles after each cue trigger */
+static void play_peer(int64_t ts, int *rx_valid, int *rx_data) {
+  while (peer_cues_read < eqr_stim_trigger_count()) {
+    const struct eqr_stim_trigger_seen *seen = eqr_stim_trigger_at(peer_cues_read++);
+    if (seen->channel == MARKER_CHANNEL && seen->waveform == PEER_CUE) peer_due = seen->ts + PEER_DELAY;
+  }
+  if (ts != peer_due) return;
+  rx_valid[PEER_PORT] = 1;
+  rx_data[PEER_PORT] = peer_frame(peer_frames_sent++ & 15);
+}
+
+static int peer_runs_enabled(void) { return EQR_NUM_PEERS > 0; }
+
 static void build_wait_done_at_once(void) {
   load_calibration();
   int mask = all_tones(scenario_tones);
   int lates = 0;
+  int shots = 0;
+  int peer_sequence = 0;
+
+  peer_cues_read = 0;
+  peer_frames_sent = 0;
+  peer_due = -1;
+  stim.peers = play_peer;
+  if (peer_runs_enabled())
+    write_reg(EQR_PEER_ENABLE, 1u << PEER_PORT);
+  else
+    note("no peer ports in this build, so the peer WAIT runs are left out");
 
   for (int run = 0; run < WAIT_RUNS; run++) {
     const struct wait_run *entry = &wait_runs[run];
+    if (entry->peer && !peer_runs_enabled()) continue;
 
     /* Mask 0 fixes the branch direction, and a flagged result takes the same path */
     uint64_t branch = entry->taken ? ins_branch(0, 0, 0, EQR_POLICY_DEFAULT, 6, 6)
                                    : ins_branch(1, 0, 1, EQR_POLICY_DEFAULT, 5, 6);
     uint64_t trigger = ins_trig(BASE_RTIME, (uint32_t)entry->offset, CONDITIONAL_CHANNEL, FEEDBACK_MARK + run, 0);
+    uint64_t setup = entry->peer ? ins_trig(BASE_TREF, 0, MARKER_CHANNEL, PEER_CUE, 0)
+                                 : ins_measure(BASE_TREF, 0, 0, 0, mask, SETTLED_LENGTH);
+    uint64_t wait = entry->peer ? ins_wait_peer(PEER_PORT, PEER_REG, 0, 300, 8) : ins_wait(0, mask, 300, 8);
     uint64_t program[] = {
         ins_setref(BASE_NOW, SLOT_TREF),
-        ins_measure(BASE_TREF, 0, 0, 0, mask, SETTLED_LENGTH),
+        setup,
         ins_waituntil((uint32_t)entry->wait_until),
-        ins_wait(0, mask, 300, 8),
+        wait,
         branch,
         entry->taken ? ins_halt() : trigger,
         entry->taken ? trigger : ins_halt(),
@@ -608,8 +693,16 @@ static void build_wait_done_at_once(void) {
     };
     load_program(program, (int)(sizeof program / sizeof program[0]));
 
+    /* Set the expected sequence number ahead of slot 0 */
     note(entry->title);
-    start_program(0);
+    if (entry->peer) {
+      write_word(EQR_PROG(PEER_ENTRY), ins_set(PEER_REG, peer_sequence++ & 15));
+      write_word(EQR_PROG(PEER_ENTRY + 1), ins_jump(0));
+      start_program(PEER_ENTRY);
+    } else {
+      start_program(0);
+      shots++;
+    }
     idle(4);
     if (entry->trigger < 0) {
       wait_halt(20000, EQR_STATE_ABORTED);
@@ -622,19 +715,34 @@ static void build_wait_done_at_once(void) {
   }
   expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
   expect_counter(EQR_ERR_LATE, (uint32_t)lates);
-  expected_records = WAIT_RUNS * scenario_tones;
+  expect_counter(EQR_ERR_LOST_FRAMES, 0);
+  expected_records = shots * scenario_tones;
+}
+
+/* Time of a trigger's nth occurrence on a channel with a waveform */
+static int64_t nth_trigger(int channel, int waveform, int occurrence) {
+  int seen = 0;
+  for (int index = 0; index < seen_trigger_count(); index++) {
+    const struct eqr_stim_trigger_seen *entry = seen_trigger_at(index);
+    if (entry->channel != channel || entry->waveform != waveform) continue;
+    if (seen++ == occurrence) return entry->ts;
+  }
+  return -1;
 }
 
 static void finish_wait_done_at_once(void) {
+  int shot = 0;
+  int cue = 0;
   for (int run = 0; run < WAIT_RUNS; run++) {
     const struct wait_run *entry = &wait_runs[run];
-    int64_t readout = readout_time(run);
+    if (entry->peer && !peer_runs_enabled()) continue;
+    int64_t tref = entry->peer ? nth_trigger(MARKER_CHANNEL, PEER_CUE, cue++) : readout_time(shot++);
     int64_t fired = trigger_time(CONDITIONAL_CHANNEL, FEEDBACK_MARK + run);
-    if (readout < 0) {
-      checkf(0, "run %d: readout trigger missing", run);
+    if (tref < 0) {
+      checkf(0, "run %d: readout or cue trigger missing", run);
       continue;
     }
-    int64_t slot_zero = readout - SLOT_TREF;
+    int64_t slot_zero = tref - SLOT_TREF;
     if (entry->trigger < 0) {
       checkf(fired < 0, "run %d: the late TRIG never leaves", run);
       continue;
@@ -645,9 +753,285 @@ static void finish_wait_done_at_once(void) {
     }
     checkf(fired == slot_zero + entry->trigger, "run %d: dependent trigger at slot %lld, expected %d", run,
            (long long)(fired - slot_zero), entry->trigger);
-    report("%s: %lld cycles after the window's last sample", entry->title,
+    if (!entry->peer)
+      report("%s: %lld cycles after the window's last sample", entry->title,
              (long long)(fired - slot_zero - SLOT_LAST_SAMPLE));
   }
+}
+
+/* Timeout path: slot 0 is the first instruction and TREF is slot 10. The WAIT starts at slot 27 and times
+   out at slot 32 while the window is still open, so RTIME is slot 33 and the path starts at slot 34 */
+#define PATH_WAIT_UNTIL 16
+#define PATH_TIMEOUT 5
+#define PATH_PC 8
+#define PATH_POLICY_PC 10
+#define PATH_REPEAT_PC 12
+#define PATH_TAKEN_PC 14
+#define PATH_MARK 0x30
+
+struct path_run {
+  uint64_t first;
+  int mark;
+  int trigger;
+  const char *title;
+};
+
+static const struct path_run path_runs[] = {
+    {0, 0, 36, "timeout path starting with a TRIG at RTIME + 3"},
+    {1, 1, 38, "timeout path starting with a BRANCH takes its DEFAULT policy"},
+    {2, -1, -1, "timeout path starting with a BRANCH takes its ABORT policy"},
+    {3, 2, 38, "timeout path starting with a BRANCH takes its REPEAT_THEN_DEFAULT policy"},
+    {4, -1, -1, "timeout path starting with a BRANCH at its REPEAT_THEN_ABORT limit aborts"},
+};
+
+#define PATH_RUNS ((int)(sizeof path_runs / sizeof path_runs[0]))
+
+static uint64_t path_first(int run) {
+  switch (run) {
+    case 0: return ins_trig(BASE_RTIME, 3, CONDITIONAL_CHANNEL, PATH_MARK, 0);
+    case 1: return ins_branch(0, 0, 0, EQR_POLICY_DEFAULT, PATH_POLICY_PC, PATH_TAKEN_PC);
+    case 2: return ins_branch(0, 0, 0, EQR_POLICY_ABORT, PATH_POLICY_PC, PATH_TAKEN_PC);
+    case 3:
+      return ins_branch_repeat(EQR_POLICY_REPEAT_THEN_DEFAULT, 1, 0, PATH_REPEAT_PC, PATH_POLICY_PC, PATH_TAKEN_PC);
+    default:
+      return ins_branch_repeat(EQR_POLICY_REPEAT_THEN_ABORT, 0, 0, PATH_REPEAT_PC, PATH_POLICY_PC, PATH_TAKEN_PC);
+  }
+}
+
+static void build_timeout_path_first(void) {
+  load_calibration();
+  int mask = all_tones(scenario_tones);
+  int flagged = 0;
+
+  for (int run = 0; run < PATH_RUNS; run++) {
+    const struct path_run *entry = &path_runs[run];
+
+    /* A clean BRANCH would take PATH_TAKEN_PC, and the fall-through halts without a trigger */
+    uint64_t program[] = {
+        ins_setref(BASE_NOW, SLOT_TREF),
+        ins_measure(BASE_TREF, 0, 0, 0, mask, SETTLED_LENGTH),
+        ins_waituntil(PATH_WAIT_UNTIL),
+        ins_wait(0, mask, PATH_TIMEOUT, PATH_PC),
+        ins_halt(),
+        ins_halt(),
+        ins_halt(),
+        ins_halt(),
+        path_first(run),
+        ins_halt(),
+        ins_trig(BASE_RTIME, 5, CONDITIONAL_CHANNEL, PATH_MARK + 1, 0),
+        ins_halt(),
+        ins_trig(BASE_RTIME, 5, CONDITIONAL_CHANNEL, PATH_MARK + 2, 0),
+        ins_halt(),
+        ins_trig(BASE_RTIME, 5, CONDITIONAL_CHANNEL, PATH_MARK + 3, 0),
+        ins_halt(),
+    };
+    load_program(program, (int)(sizeof program / sizeof program[0]));
+
+    note(entry->title);
+    start_program(0);
+    idle(4);
+    if (entry->mark < 0) {
+      wait_halt(20000, EQR_STATE_ABORTED);
+      expect_abort(EQR_ABORT_FLAGGED, PATH_PC);
+      flagged++;
+    } else {
+      wait_halt(20000, EQR_STATE_HALTED);
+    }
+    drain(20000);
+  }
+  expect_counter(EQR_ERR_ABORTED, (uint32_t)flagged);
+  expect_counter(EQR_ERR_LATE, 0);
+  expected_records = PATH_RUNS * scenario_tones;
+}
+
+/* Count the triggers with a waveform in [from, to), and give the time of the last */
+static int count_between(int waveform, int64_t from, int64_t to, int64_t *last) {
+  int count = 0;
+  for (int index = 0; index < seen_trigger_count(); index++) {
+    const struct eqr_stim_trigger_seen *item = seen_trigger_at(index);
+    if (item->channel != CONDITIONAL_CHANNEL || item->waveform != waveform || item->ts < from || item->ts >= to) continue;
+    count++;
+    *last = item->ts;
+  }
+  return count;
+}
+
+static void finish_timeout_path_first(void) {
+  for (int run = 0; run < PATH_RUNS; run++) {
+    const struct path_run *entry = &path_runs[run];
+    int64_t readout = readout_time(run);
+    if (readout < 0) {
+      checkf(0, "run %d: readout trigger missing", run);
+      continue;
+    }
+    int64_t slot_zero = readout - SLOT_TREF;
+    for (int mark = 0; mark < 4; mark++) {
+      int64_t seen = -1;
+      int count = count_between(PATH_MARK + mark, readout, readout + 100, &seen);
+      if (mark == entry->mark)
+        checkf(count == 1 && seen == slot_zero + entry->trigger, "run %d: path trigger %d at slot %lld, expected %d",
+               run, mark, (long long)(seen - slot_zero), entry->trigger);
+      else
+        checkf(count == 0, "run %d: no trigger %d on the path, seen %d", run, mark, count);
+    }
+  }
+}
+
+/* Passed head: the same timing as the discard run. The trigger due at slot 21 is in the output register
+   when the clock jumps there to N, slot 25 has passed, and N + 1 and N + 2 wait behind it */
+#define PASSED_OUT 0x28
+#define PASSED_HEAD 0x29
+#define PASSED_NEXT 0x2A
+#define PASSED_LAST 0x2B
+#define PASSED_ABORT_PC 5
+
+static void build_jump_passed_head(void) {
+  uint64_t program[] = {
+      ins_setref(BASE_NOW, 0),
+      ins_trig(BASE_TREF, DISCARD_JUMP_SLOT, CONDITIONAL_CHANNEL, PASSED_OUT, 0),
+      ins_trig(BASE_TREF, DISCARD_JUMP_SLOT + 4, CONDITIONAL_CHANNEL, PASSED_HEAD, 0),
+      ins_trig(BASE_TREF, DISCARD_JUMP_SLOT + DISCARD_SKIP + 1, CONDITIONAL_CHANNEL, PASSED_NEXT, 0),
+      ins_trig(BASE_TREF, DISCARD_JUMP_SLOT + DISCARD_SKIP + 2, CONDITIONAL_CHANNEL, PASSED_LAST, 0),
+      ins_waituntil(2 * DISCARD_WAIT_UNTIL),
+      ins_halt(),
+  };
+  load_program(program, (int)(sizeof program / sizeof program[0]));
+
+  note("passed trigger at the queue head holds the triggers behind it");
+  jump_timebase(DISCARD_BASE);
+  idle(DISCARD_SETTLE);
+  start_program(0);
+  idle(DISCARD_LEAD);
+  jump_timebase(DISCARD_NEW);
+  idle(20);
+  wait_halt(20000, EQR_STATE_ABORTED);
+  expect_abort(EQR_ABORT_TIMEBASE, PASSED_ABORT_PC);
+  expect_counter(EQR_ERR_TIMEBASE, 2);
+  expect_counter(EQR_ERR_ABORTED, 1);
+  drain(20000);
+  expected_records = 0;
+}
+
+static void finish_jump_passed_head(void) {
+  int64_t out = trigger_time(CONDITIONAL_CHANNEL, PASSED_OUT);
+  checkf(out == (int64_t)DISCARD_NEW, "output register on the port in the jump cycle N, seen at N + %lld",
+         (long long)(out - DISCARD_NEW));
+  checkf(trigger_time(CONDITIONAL_CHANNEL, PASSED_HEAD) < 0, "passed trigger never leaves");
+  checkf(trigger_time(CONDITIONAL_CHANNEL, PASSED_NEXT) < 0, "trigger for N + 1 behind the passed head stays");
+  checkf(trigger_time(CONDITIONAL_CHANNEL, PASSED_LAST) < 0, "trigger for N + 2 behind the passed head stays");
+}
+
+/* Requests that meet. With idle(lead) after the START write a jump aborts instruction lead */
+#define MEET_HALT_LEAD 2
+#define MEET_STOP_FIRST 18
+#define MEET_STOP_LAST 30
+#define MEET_HEAD_TIME 20
+#define MEET_IRQ_BITS (EQR_IRQ_HALT | EQR_IRQ_ABORT | EQR_IRQ_STOPPED)
+
+static int meet_shots;
+
+static void meet_halt_runs(void) {
+  uint64_t program[] = {
+      ins_halt(),
+      ins_set(FILLER_REG, 1),
+      ins_set(FILLER_REG, 2),
+      ins_halt(),
+  };
+  load_program(program, (int)(sizeof program / sizeof program[0]));
+  for (int lead = MEET_HALT_LEAD - 1; lead <= MEET_HALT_LEAD + 1; lead++) {
+    note(lead == MEET_HALT_LEAD   ? "TIMEBASE abort in the cycle of a HALT"
+         : lead < MEET_HALT_LEAD ? "TIMEBASE abort on the instruction before a HALT"
+                                  : "jump after a HALT");
+    write_reg(EQR_IRQ_STATUS, 0x3Fu);
+    start_program(1);
+    idle(lead);
+    jump_timebase(JUMP_TARGET);
+    idle(20);
+    if (lead > MEET_HALT_LEAD) {
+      wait_halt(20000, EQR_STATE_HALTED);
+      expect_reg(EQR_IRQ_STATUS, EQR_IRQ_HALT, MEET_IRQ_BITS);
+    } else {
+      wait_halt(20000, EQR_STATE_ABORTED);
+      expect_abort(EQR_ABORT_TIMEBASE, (unsigned)lead + 1);
+      expect_reg(EQR_IRQ_STATUS, EQR_IRQ_ABORT, MEET_IRQ_BITS);
+    }
+    drain(20000);
+  }
+}
+
+/* A LATE TRIG in the cycle stamped TREF + 19 meets the readout trigger moving to the output register */
+static void meet_head_runs(int mask) {
+  for (int late = 0; late < 2; late++) {
+    uint64_t program[] = {
+        ins_setref(BASE_NOW, 0),
+        ins_measure(BASE_TREF, MEET_HEAD_TIME, 0, 0, mask, SETTLED_LENGTH),
+        ins_waituntil((uint32_t)(MEET_HEAD_TIME - 2 + late)),
+        ins_trig(BASE_TREF, 0, CONDITIONAL_CHANNEL, 0x3F, 0),
+        ins_halt(),
+    };
+    load_program(program, (int)(sizeof program / sizeof program[0]));
+    note(late ? "abort one cycle after the readout trigger moved to the output register"
+              : "abort in the cycle the readout trigger moves to the output register");
+    start_program(0);
+    idle(4);
+    wait_halt(20000, EQR_STATE_ABORTED);
+    expect_abort(EQR_ABORT_LATE, 3);
+    drain(20000);
+    meet_shots++;
+  }
+}
+
+/* Sweep a host stop across a HALT and across an abort; the model checks every read */
+static void meet_stop_runs(void) {
+  uint64_t halt_program[] = {ins_halt(), ins_waituntil(MEET_HEAD_TIME), ins_halt()};
+  uint64_t abort_program[] = {ins_halt(), ins_waituntil(MEET_HEAD_TIME),
+                              ins_trig(BASE_TREF, 0, CONDITIONAL_CHANNEL, 0x3E, 0), ins_halt()};
+  for (int kind = 0; kind < 2; kind++) {
+    if (kind)
+      load_program(abort_program, (int)(sizeof abort_program / sizeof abort_program[0]));
+    else
+      load_program(halt_program, (int)(sizeof halt_program / sizeof halt_program[0]));
+    note(kind ? "host stop swept across a LATE abort" : "host stop swept across a HALT");
+    for (int lead = MEET_STOP_FIRST; lead <= MEET_STOP_LAST; lead++) {
+      write_reg(EQR_IRQ_STATUS, 0x3Fu);
+      start_program(1);
+      idle(lead);
+      write_reg(EQR_CTRL, EQR_CTRL_STOP);
+      idle(20);
+      read_reg(EQR_STATUS);
+      read_reg(EQR_IRQ_STATUS);
+      read_reg(EQR_ERR(EQR_ERR_ABORTED));
+    }
+  }
+}
+
+static void build_abort_meetings(void) {
+  load_calibration();
+  meet_shots = 0;
+  meet_halt_runs();
+  meet_head_runs(all_tones(scenario_tones));
+  meet_stop_runs();
+  expected_records = meet_shots * scenario_tones;
+}
+
+static void finish_abort_meetings(void) {
+  int count = 0;
+  for (int index = 0; index < seen_trigger_count(); index++) count += seen_trigger_at(index)->channel == READOUT_CHANNEL;
+  checkf(count == 1, "%d readout triggers left, expected only the one in the output register before the abort",
+         count);
+  checkf(trigger_time(CONDITIONAL_CHANNEL, 0x3F) < 0 && trigger_time(CONDITIONAL_CHANNEL, 0x3E) < 0,
+         "no LATE trigger leaves");
+
+  /* The first shot's trigger was discarded as it moved to the output register */
+  check_null_shot(0, EQR_FLAG_ABORTED);
+
+  /* The second shot's trigger left before the abort, so its window ran */
+  const struct seen_record *list[SHOT_RECORDS];
+  int records = records_of_shot(1, list, SHOT_RECORDS);
+  checkf(records == scenario_tones, "shot 1 has %d records", records);
+  for (int index = 0; index < records && index < SHOT_RECORDS; index++)
+    checkf(REC_CYCLE(list[index]->beat0) == SETTLED_LENGTH - 1 && !(REC_FLAGS(list[index]->beat0) & EQR_FLAG_ABORTED),
+           "shot 1 tone %d ran its window (flags 0x%03x)", REC_TONE(list[index]->beat0), REC_FLAGS(list[index]->beat0));
 }
 
 const struct scenario eqr_settled_scenarios[] = {
@@ -655,6 +1039,9 @@ const struct scenario eqr_settled_scenarios[] = {
     {"window_queue_release", build_window_queue_release, finish_window_queue_release},
     {"timebase_abort_pc", build_timebase_abort_pc, finish_timebase_abort_pc},
     {"wait_done_at_once", build_wait_done_at_once, finish_wait_done_at_once},
+    {"timeout_path_first", build_timeout_path_first, finish_timeout_path_first},
+    {"jump_passed_head", build_jump_passed_head, finish_jump_passed_head},
+    {"abort_meetings", build_abort_meetings, finish_abort_meetings},
 };
 
 const int eqr_settled_scenario_count = (int)(sizeof eqr_settled_scenarios / sizeof eqr_settled_scenarios[0]);
