@@ -770,18 +770,17 @@ static void finish_wait_done_at_once(void) {
 #define PATH_MARK 0x30
 
 struct path_run {
-  uint64_t first;
   int mark;
   int trigger;
   const char *title;
 };
 
 static const struct path_run path_runs[] = {
-    {0, 0, 36, "timeout path starting with a TRIG at RTIME + 3"},
-    {1, 1, 38, "timeout path starting with a BRANCH takes its DEFAULT policy"},
-    {2, -1, -1, "timeout path starting with a BRANCH takes its ABORT policy"},
-    {3, 2, 38, "timeout path starting with a BRANCH takes its REPEAT_THEN_DEFAULT policy"},
-    {4, -1, -1, "timeout path starting with a BRANCH at its REPEAT_THEN_ABORT limit aborts"},
+    {0, 36, "timeout path starting with a TRIG at RTIME + 3"},
+    {1, 38, "timeout path starting with a BRANCH takes its DEFAULT policy"},
+    {-1, -1, "timeout path starting with a BRANCH takes its ABORT policy"},
+    {2, 38, "timeout path starting with a BRANCH takes its REPEAT_THEN_DEFAULT policy"},
+    {-1, -1, "timeout path starting with a BRANCH at its REPEAT_THEN_ABORT limit aborts"},
 };
 
 #define PATH_RUNS ((int)(sizeof path_runs / sizeof path_runs[0]))
