@@ -507,8 +507,9 @@ static void finish_unmeasured_tone(void) {
     if (entry->channel == READOUT_CHANNEL && readouts++ == 1) readout = entry->ts;
   }
 
-  /* SETREF runs in cycle e, so the readout leaves at e + 40 and the WAIT completes at once in e + 2 */
-  int64_t due = readout - LOST_SETREF + 2 + LOST_OFFSET;
+  /* SETREF runs in cycle e, so the readout leaves at e + 40. The WAIT starts and completes at once in
+     e + 2, which sets RTIME to e + 6 */
+  int64_t due = readout - LOST_SETREF + 6 + LOST_OFFSET;
   checkf(readout >= 0 && flagged == due, "flagged path trigger at %lld, expected %lld (WAIT done at once)",
          (long long)flagged, (long long)due);
 }

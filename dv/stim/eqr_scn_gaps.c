@@ -581,9 +581,10 @@ static void finish_trigger_queue_full(void) {
          (long long)(late - first));
 
   /* The slot frees in the cycle the first trigger leaves or the one after, so the WAIT that follows
-     the stalled TRIG runs 1 or 2 cycles after that trigger */
+     the stalled TRIG runs 1 or 2 cycles after that trigger. It completes at once and sets RTIME 4
+     cycles after its start */
   int64_t next = trigger_time(MARKER_CHANNEL, QUEUE_NEXT_MARK, 0);
-  int64_t delay = next - first - QUEUE_NEXT_OFFSET;
+  int64_t delay = next - first - QUEUE_NEXT_OFFSET - 4;
   checkf(next >= 0 && delay >= 1 && delay <= 2,
          "WAIT after the stalled TRIG ran %lld cycles after the first trigger", (long long)delay);
 }
