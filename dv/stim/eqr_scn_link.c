@@ -219,11 +219,23 @@ static void plan_open(int first) {
   plan_first = first;
 }
 
-/* Expect the path triggers of the first shots of the plan, in order */
+/* Expect the path triggers of the first shots of the plan, in order.
+   A timeout sets FLAGACC and its path has no BRANCH to clear it, so the next
+   peer wait of the same shot that completes takes the flagged path. */
 static void expect_plan(int shots) {
-  for (int shot = 0; shot < shots; shot++)
-    for (int wait = 0; wait < plan[shot].waits; wait++)
-      expected_codes[expected_code_count++] = path_code(plan_first + shot, wait, plan[shot].wait[wait].path);
+  for (int shot = 0; shot < shots; shot++) {
+    int flag_carried = 0;
+    for (int wait = 0; wait < plan[shot].waits; wait++) {
+      int path = plan[shot].wait[wait].path;
+      if (path == PATH_TIMEOUT) {
+        flag_carried = 1;
+      } else if (flag_carried) {
+        path = PATH_FLAGGED;
+        flag_carried = 0;
+      }
+      expected_codes[expected_code_count++] = path_code(plan_first + shot, wait, path);
+    }
+  }
 }
 
 static void plan_wait(int shot, int port, int expected, int path) {
