@@ -25,24 +25,24 @@ Pipeline
      - DC subtraction, lane masks and sample flags
    * - 3
      - ``eqr_acq_front``
-     - IQ matrix products
+     - IQ matrix products, 16 x 13 bits
    * - 4
      - ``eqr_acq_front``, ``eqr_nco``
-     - sum, round and saturate of the corrected lanes; NCO sine and cosine for
-       the same cycle; kernel RAM address
+     - sum, round to 1/16 ADC LSB and saturate to 17 bits of the corrected
+       lanes; NCO limit and quadrant for the same cycle; kernel RAM address
    * - 5
      - ``eqr_demod``
-     - lane mix, four complex products per tone
+     - lane mix, four 17 x 20 products per lane and tone, registered
    * - 6
      - ``eqr_demod``
-     - masked sum with the carried lanes into one value per window cycle;
-       kernel word registered
+     - exact masked sum with the carried lanes and one rounding to 20 bits,
+       one value per window cycle; kernel word registered
    * - 7
      - ``eqr_integ_lane``
-     - weight product and scaled thresholds
+     - weight products (16 x 20) summed to 36 bits, scaled thresholds
    * - 8
      - ``eqr_integ_lane``
-     - accumulation and early-decision compares
+     - exact accumulation and the early-decision compares in the same adder
    * - 9
      - ``eqr_disc_lane``
      - output rounding, saturation to 18 bits and centring
@@ -61,9 +61,56 @@ Pipeline
        buffer enters the trigger queue, the trigger output register
 
 The NCO is five stages deep and computes its phase two cycles ahead from the
-stage-1 timestamp, so its output meets the corrected lanes in stage 4. The
+stage-1 timestamp, so its output meets the corrected lanes in stage 4. Its
+stages are the split phase multiply, the phase sum per lane, the table look-up
+with the rounded bin offset, the slope product with both roundings folded into
+one sum, and the limit with the quadrant mapping. The
 front flags a window TIMEBASE when a jump falls within 8 cycles before it,
 which covers the lookahead.
+
+Number formats and multipliers
+------------------------------
+
+Every width after the ADC follows from the precision bound in the
+specification. The corrected sample carries 4 fraction bits (17 bits), the NCO
+20 bits, the window-cycle value D 20 bits, the weighted product 36 bits and the
+accumulator ``36 + log2(MAX_WINDOW)`` bits. Each multiplier is sized to its
+operands and each stage holds one row of multipliers or one adder tree ending
+in one carry-propagate adder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Multipliers
+     - Count
+   * - ``eqr_acq_front`` (shared by all tones)
+     - matrix entry x sample, 16 x 13
+     - 16
+   * - ``eqr_nco``, per tone
+     - frequency word x timestamp, 30 x 15 and 15 x 15, low halves only
+     - 2
+   * - ``eqr_nco``, per tone
+     - slope x bin offset, 17 x 15
+     - 8
+   * - ``eqr_demod``, per tone
+     - corrected sample x sine or cosine, 17 x 20
+     - 16
+   * - ``eqr_integ_lane``, per tone
+     - weight x D, 16 x 20
+     - 4
+   * - ``eqr_disc_lane``, per tone
+     - rotation, 16 x 19
+     - 4
+   * - ``eqr_disc_lane``, per tone
+     - boundary normals, 16 x 20
+     - 6
+   * - ``eqr_disc_lane``, per tone
+     - radius squares, 20 x 20
+     - 2
+
+The phase of each lane also needs the frequency word times a lane constant (8
+to 11), which synthesis builds from shifts and adds.
 
 Window cycles
 -------------
