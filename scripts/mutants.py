@@ -345,7 +345,7 @@ def run_one(row, jobs_root):
         build = ["make", "-C", work, "tb-build"] + size
         command = ["make", "-C", work, "tb-test", "SCENARIO=" + test[3:]] + size
     else:
-        build = ["make", "-C", work, test + "-build"] + size
+        build = ["make", "-C", work, test.replace("-test", "-build")] + size
         command = ["make", "-C", work, test] + size
     log = open(os.path.join(work, "mutant.log"), "w")
     built = subprocess.run(build, stdout=log, stderr=subprocess.STDOUT)

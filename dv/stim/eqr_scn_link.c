@@ -691,6 +691,7 @@ static void build_fault_mix(void) {
   int owed[2] = {0, 0};
   plan_open(0);
   for (int shot = 0; shot < mix_shots; shot++) {
+    int flag_carried = 0;
     for (int wait = 0; wait < ports; wait++) {
       int port = wait == 0 ? 0 : EQR_NUM_PEERS - 1;
       int state = (int)(mix_uniform() * 3.0);
@@ -703,10 +704,13 @@ static void build_fault_mix(void) {
         path = PATH_TIMEOUT;
       } else {
         seq = peer_send(shot, 30 + 20 * wait, port, state, flagged);
-        path = flagged || owed[wait] ? PATH_FLAGGED : path_expected(state, 0);
+        path = flagged || owed[wait] || flag_carried ? PATH_FLAGGED : path_expected(state, 0);
         mix_peer_flagged += flagged;
         owed[wait] = 0;
       }
+
+      /* A timeout leaves FLAGACC set for the next wait of the shot */
+      flag_carried = path == PATH_TIMEOUT;
       if (shot < 16) plan_wait(shot, port, seq, path);
       expected_codes[expected_code_count++] = path_code(shot % 16, wait, path);
     }

@@ -4,7 +4,9 @@ NCO_DIR := dv/unit/nco
 NCO_BUILD := $(BUILD)/nco
 NCO_SRC := rtl/eqr_pkg.sv rtl/eqr_nco_table.sv rtl/eqr_nco.sv $(NCO_DIR)/tb_nco.sv
 
-.PHONY: nco-test
+.PHONY: nco-build nco-test
+
+nco-build: $(NCO_BUILD)/Vtb_nco
 
 # Package parameters that only other units use are not reported in this build
 
