@@ -56,6 +56,7 @@ include dv/tb.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
 include syn/synth.mk
+include dv/netlist/netlist.mk
 
 test: model-test nco-test integ-test seq-test tb-test tb-test-ends
 

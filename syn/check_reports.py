@@ -71,6 +71,23 @@ def main():
         fail("no top module area in synth_stat.txt")
     design, chip_area = areas[-1][0], number(areas[-1][1], "chip area")
 
+    # Booth-mapped multipliers
+    listing = reports / "synth_multipliers.txt"
+    if not listing.is_file():
+        fail(f"{listing} is missing")
+    multipliers = {}
+    for line in listing.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 5:
+            fail(f"bad multiplier line {line}")
+        source = fields[1].split(".")[0]
+        key = (source, fields[2], fields[3], fields[4])
+        multipliers[key] = multipliers.get(key, 0) + 1
+    print(f"\nBooth-mapped multipliers: {sum(multipliers.values())}")
+    print(f"  {'count':>5} {'operands':<9} {'product':>7} {'sign':<9} source")
+    for (source, operands, product, sign), count in sorted(multipliers.items()):
+        print(f"  {count:>5} {operands:<9} {product:>7} {sign:<9} {source}")
+
     sections = read_sections(reports / "eqr_sta.rpt")
 
     # Cells per unit
@@ -136,6 +153,16 @@ def main():
                 print(f"  {slack:>8.3f} {unit_of(end):<16} {stage_of(end):<6} {start} -> {end}")
                 if len(shown) == SHOWN_PATHS:
                     break
+
+    # Stream sink ready, timed from its input delay
+    ready = section(sections, "tready slow")
+    if ready:
+        if len(ready[0]) != 3:
+            fail(f"bad tready line {' '.join(ready[0])}")
+        slack = number(ready[0][0], "tready slack")
+        print(f"\nWorst setup slack from m_axis_tready at the slow corner: {slack:.3f} ns to {ready[0][2]}")
+    else:
+        print("\nNo m_axis_tready port in this run")
 
     print("\ncheck_reports: all sections present and parsed")
 

@@ -20,7 +20,8 @@ set output_min -0.2
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs -no_clocks]
 set_load 0.01 [all_outputs]
 
-# Inputs
+# Inputs. m_axis_tready reaches the record FIFO and capture RAM read enables
+# through a few gates, so it keeps the full input delay with no exception.
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
@@ -30,6 +31,10 @@ set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# The reset input is asynchronous and reaches only the clear pins of the reset
-# synchronizer, whose two flops retime its release, so it has no timed path.
-set_false_path -from [get_ports rst_n]
+# At the top the reset input is asynchronous and reaches only the clear pins of
+# the reset synchronizer, whose two flops retime its release, so it has no timed
+# path. In a unit run rst_n is the synchronizer output, a register on clk, so
+# its release keeps the input delays and is checked for recovery and removal.
+if {$::env(DESIGN_NAME) eq "eqr_top"} {
+  set_false_path -from [get_ports rst_n]
+}

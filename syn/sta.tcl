@@ -77,6 +77,21 @@ foreach corner {slow fast} {
   }
 }
 
+# Time the sink ready from its input delay to the FIFO and capture read enables
+puts $report "== tready slow"
+set ready_port [get_ports -quiet m_axis_tready]
+if {[llength $ready_port] > 0} {
+  puts "sta: setup paths from m_axis_tready at the slow corner"
+  set paths [find_timing_paths -from $ready_port -path_delay max -scenes slow \
+    -group_path_count 1 -endpoint_path_count 1]
+  foreach path $paths {
+    set end [get_full_name [get_property $path endpoint]]
+    puts $report [format "%.3f m_axis_tready %s" [get_property $path slack] $end]
+  }
+  report_checks -from $ready_port -path_delay max -scenes slow -format full \
+    -fields {slew capacitance fanout} > $::env(REPORTS_DIR)/eqr_sta_tready.rpt
+}
+
 # Count failing endpoints per corner
 puts $report "== failing"
 foreach corner {slow fast} {

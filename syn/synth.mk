@@ -8,7 +8,11 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 # past what routes in an hour
 PNR_UNITS ?= eqr_link eqr_stream
 
-SYN_FULL = $(SYN_FLOW) WORK_HOME=$(SYN_WORK)/full FLOW_VARIANT=full
+# A smaller run takes EQR_TOP and the build size on the command line and a
+# variant name of its own, for example SYN_VARIANT=seq EQR_TOP=eqr_sequencer
+SYN_VARIANT ?= full
+
+SYN_FULL = $(SYN_FLOW) WORK_HOME=$(SYN_WORK)/$(SYN_VARIANT) FLOW_VARIANT=$(SYN_VARIANT)
 SYN_UNIT = $(SYN_FLOW) WORK_HOME=$(SYN_WORK)/$$unit FLOW_VARIANT=$$unit EQR_TOP=$$unit
 
 .PHONY: synth pnr syn-flow-check
@@ -18,11 +22,11 @@ syn-flow-check:
 	@test -n "$(PDK_ROOT)" -a -d "$(PDK_ROOT)/ihp-sg13g2" || { echo "synth: PDK_ROOT holds no ihp-sg13g2"; exit 1; }
 
 synth: syn-flow-check
-	@echo "synth: synthesizing the full default build"
+	@echo "synth: synthesizing $(SYN_VARIANT)"
 	@$(SYN_FULL) synth
 	@echo "synth: timing the netlist at the slow and fast corners"
 	@$(SYN_FULL) RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=eqr_sta run
-	@python3 syn/check_reports.py $(SYN_WORK)/full/reports/ihp-sg13g2/eqr/full
+	@python3 syn/check_reports.py $(SYN_WORK)/$(SYN_VARIANT)/reports/ihp-sg13g2/eqr/$(SYN_VARIANT)
 
 pnr: syn-flow-check
 	@for unit in $(PNR_UNITS); do \

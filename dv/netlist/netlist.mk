@@ -1,0 +1,56 @@
+# Netlist tests of the laid-out units
+
+NETLIST_UNITS ?= $(PNR_UNITS)
+NETLIST_WORK ?= $(SYN_WORK)
+NETLIST_BUILD := $(BUILD)/netlist
+CELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+SRAM_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+
+# The units are laid out at the default build size
+NETLIST_SIZE := NUM_TONES=8 MAX_WINDOW=256 NUM_PEERS=7
+NETLIST_DEFINES := -DEQR_NUM_TONES=8 -DEQR_MAX_WINDOW=256 -DEQR_NUM_PEERS=7
+
+# Top-level scenario run with each unit's netlist in place of its RTL
+NETLIST_SCENARIO_eqr_link := link_exchange
+NETLIST_SCENARIO_eqr_stream := backpressure
+
+netlist_file = $(NETLIST_WORK)/$(1)/results/ihp-sg13g2/eqr/$(1)/1_2_yosys.v
+sram_models = $(foreach macro,$(sort $(shell grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(1))),$(SRAM_VERILOG)/$(macro).v)
+
+.PHONY: netlist-test
+
+netlist-test: $(addprefix netlist-reset-,$(NETLIST_UNITS)) $(addprefix netlist-top-,$(NETLIST_UNITS))
+	@echo "netlist-test: passed on $(NETLIST_UNITS)"
+
+netlist-present-%: syn-flow-check
+	@test -f $(call netlist_file,$*) || { echo "netlist: $(call netlist_file,$*) is missing, run make pnr first"; exit 1; }
+
+# Reset from X and a directed test in Icarus
+netlist-reset-%: netlist-present-%
+	@test -f dv/netlist/$*_netlist_tb.sv || { echo "netlist: no testbench for $*"; exit 1; }
+	@mkdir -p $(NETLIST_BUILD)
+	@echo "netlist: compiling the $* netlist with Icarus"
+	@iverilog -g2012 -gno-specify $(NETLIST_DEFINES) -o $(NETLIST_BUILD)/$*.vvp rtl/eqr_pkg.sv \
+	  $(call netlist_file,$*) $(CELL_VERILOG)/sg13g2_stdcell.v $(CELL_VERILOG)/sg13g2_udp.v \
+	  $(call sram_models,$(call netlist_file,$*)) dv/netlist/$*_netlist_tb.sv \
+	  2> $(NETLIST_BUILD)/$*_compile.log || { cat $(NETLIST_BUILD)/$*_compile.log; exit 1; }
+	@vvp -n $(NETLIST_BUILD)/$*.vvp | tee $(NETLIST_BUILD)/$*_reset.log
+	@grep -q "^netlist: $* PASSED" $(NETLIST_BUILD)/$*_reset.log
+
+# One top-level scenario in Verilator. Every RTL module that the netlist defines
+# is dropped from the file list, and so is the unit's bound checker, which reads
+# signals that synthesis renames.
+netlist-top-%: netlist-present-%
+	@mkdir -p $(NETLIST_BUILD)
+	@python3 dv/netlist/cell_models.py $(CELL_VERILOG)/sg13g2_stdcell.v $(NETLIST_BUILD)/sg13g2_cells.v
+	@sed -n 's/^module \([A-Za-z0-9_]*\).*/rtl\/\1.sv/p' $(call netlist_file,$*) > $(NETLIST_BUILD)/$*_replaced.txt
+	@sed -e 's/\/\/.*//' -e '/^[[:space:]]*$$/d' $(RTL_F) \
+	  | grep -v -x -F -f $(NETLIST_BUILD)/$*_replaced.txt > $(NETLIST_BUILD)/$*_top.f
+	@echo "$(call netlist_file,$*)" >> $(NETLIST_BUILD)/$*_top.f
+	@echo "$(abspath $(NETLIST_BUILD))/sg13g2_cells.v" >> $(NETLIST_BUILD)/$*_top.f
+	@echo "$(CELL_VERILOG)/sg13g2_udp.v" >> $(NETLIST_BUILD)/$*_top.f
+	@for model in $(call sram_models,$(call netlist_file,$*)); do echo $$model >> $(NETLIST_BUILD)/$*_top.f; done
+	@grep -v -x "rtl/sva/$*_sva.sv" $(SVA_F) > $(NETLIST_BUILD)/$*_sva.f
+	@echo "netlist: top-level scenario $(NETLIST_SCENARIO_$*) with the $* netlist"
+	@$(MAKE) --no-print-directory tb-test $(NETLIST_SIZE) TB_DIR=$(NETLIST_BUILD)/tb_$* \
+	  TB_FILELISTS="$(NETLIST_BUILD)/$*_top.f $(NETLIST_BUILD)/$*_sva.f" SCENARIO=$(NETLIST_SCENARIO_$*)
