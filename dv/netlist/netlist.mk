@@ -15,7 +15,10 @@ NETLIST_SCENARIO_eqr_link := link_exchange
 NETLIST_SCENARIO_eqr_stream := backpressure
 
 netlist_file = $(NETLIST_WORK)/$(1)/results/ihp-sg13g2/eqr/$(1)/1_2_yosys.v
-sram_models = $(foreach macro,$(sort $(shell grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(1))),$(SRAM_VERILOG)/$(macro).v)
+# SRAM macros that a netlist uses, with their functional cores
+sram_macros = $(sort $(shell grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(1)))
+sram_models = $(if $(call sram_macros,$(1)),$(foreach macro,$(call sram_macros,$(1)),$(SRAM_VERILOG)/$(macro).v) \
+  $(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v)
 
 .PHONY: netlist-test
 
@@ -30,7 +33,7 @@ netlist-reset-%: netlist-present-%
 	@test -f dv/netlist/$*_netlist_tb.sv || { echo "netlist: no testbench for $*"; exit 1; }
 	@mkdir -p $(NETLIST_BUILD)
 	@echo "netlist: compiling the $* netlist with Icarus"
-	@iverilog -g2012 -gno-specify $(NETLIST_DEFINES) -o $(NETLIST_BUILD)/$*.vvp rtl/eqr_pkg.sv \
+	@iverilog -g2012 -gno-specify -DFUNCTIONAL $(NETLIST_DEFINES) -o $(NETLIST_BUILD)/$*.vvp rtl/eqr_pkg.sv \
 	  $(call netlist_file,$*) $(CELL_VERILOG)/sg13g2_stdcell.v $(CELL_VERILOG)/sg13g2_udp.v \
 	  $(call sram_models,$(call netlist_file,$*)) dv/netlist/$*_netlist_tb.sv \
 	  2> $(NETLIST_BUILD)/$*_compile.log || { cat $(NETLIST_BUILD)/$*_compile.log; exit 1; }
@@ -52,5 +55,5 @@ netlist-top-%: netlist-present-%
 	@for model in $(call sram_models,$(call netlist_file,$*)); do echo $$model >> $(NETLIST_BUILD)/$*_top.f; done
 	@grep -v -x "rtl/sva/$*_sva.sv" $(SVA_F) > $(NETLIST_BUILD)/$*_sva.f
 	@echo "netlist: top-level scenario $(NETLIST_SCENARIO_$*) with the $* netlist"
-	@$(MAKE) --no-print-directory tb-test $(NETLIST_SIZE) TB_DIR=$(NETLIST_BUILD)/tb_$* \
+	@$(MAKE) --no-print-directory tb-test $(NETLIST_SIZE) TB_DIR=$(NETLIST_BUILD)/tb_$* VERILATOR="verilator +define+FUNCTIONAL" \
 	  TB_FILELISTS="$(NETLIST_BUILD)/$*_top.f $(NETLIST_BUILD)/$*_sva.f" SCENARIO=$(NETLIST_SCENARIO_$*)
