@@ -7,7 +7,6 @@ from pathlib import Path
 
 SHOWN_PATHS = 10
 STAGE = re.compile(r"_s(\d+)(?![0-9A-Za-z])")
-BIT = re.compile(r"\[\d+\]")
 
 
 def fail(message):
@@ -138,21 +137,14 @@ def main():
                   f"{failing} failing endpoints")
             if check == "hold":
                 continue
-            # Show the worst path of each register pair, bit indices dropped
+            # Show the worst paths, one per endpoint
             print(f"  {'slack':>8} {'unit':<16} {'stage':<6} start -> end")
-            shown = set()
-            for fields in paths:
+            for fields in paths[:SHOWN_PATHS]:
                 if len(fields) != 3:
                     fail(f"bad path line {' '.join(fields)}")
                 slack = number(fields[0], "slack")
                 start, end = fields[1], fields[2]
-                pair = (BIT.sub("", start), BIT.sub("", end))
-                if pair in shown:
-                    continue
-                shown.add(pair)
                 print(f"  {slack:>8.3f} {unit_of(end):<16} {stage_of(end):<6} {start} -> {end}")
-                if len(shown) == SHOWN_PATHS:
-                    break
 
     # Stream sink ready, timed from its input delay
     ready = section(sections, "tready slow")
@@ -161,6 +153,10 @@ def main():
             fail(f"bad tready line {' '.join(ready[0])}")
         slack = number(ready[0][0], "tready slack")
         print(f"\nWorst setup slack from m_axis_tready at the slow corner: {slack:.3f} ns to {ready[0][2]}")
+        macro_pins = [fields for fields in ready if len(fields) == 3 and "u_sram/" in fields[2]]
+        if macro_pins:
+            slack = number(macro_pins[0][0], "tready slack")
+            print(f"Worst to an SRAM macro pin: {slack:.3f} ns to {macro_pins[0][2]}")
     else:
         print("\nNo m_axis_tready port in this run")
 

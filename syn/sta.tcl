@@ -83,7 +83,7 @@ set ready_port [get_ports -quiet m_axis_tready]
 if {[llength $ready_port] > 0} {
   puts "sta: setup paths from m_axis_tready at the slow corner"
   set paths [find_timing_paths -from $ready_port -path_delay max -scenes slow \
-    -group_path_count 1 -endpoint_path_count 1]
+    -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
   foreach path $paths {
     set end [get_full_name [get_property $path endpoint]]
     puts $report [format "%.3f m_axis_tready %s" [get_property $path slack] $end]

@@ -45,13 +45,13 @@ netlist-reset-%: netlist-present-%
 # signals that synthesis renames.
 netlist-top-%: netlist-present-%
 	@mkdir -p $(NETLIST_BUILD)
-	@python3 dv/netlist/cell_models.py $(CELL_VERILOG)/sg13g2_stdcell.v $(NETLIST_BUILD)/sg13g2_cells.v
+	@python3 dv/netlist/cell_models.py $(CELL_VERILOG)/sg13g2_stdcell.v $(CELL_VERILOG)/sg13g2_udp.v \
+	  $(NETLIST_BUILD)/sg13g2_cells.v
 	@sed -n 's/^module \([A-Za-z0-9_]*\).*/rtl\/\1.sv/p' $(call netlist_file,$*) > $(NETLIST_BUILD)/$*_replaced.txt
 	@sed -e 's/\/\/.*//' -e '/^[[:space:]]*$$/d' $(RTL_F) \
 	  | grep -v -x -F -f $(NETLIST_BUILD)/$*_replaced.txt > $(NETLIST_BUILD)/$*_top.f
 	@echo "$(call netlist_file,$*)" >> $(NETLIST_BUILD)/$*_top.f
 	@echo "$(abspath $(NETLIST_BUILD))/sg13g2_cells.v" >> $(NETLIST_BUILD)/$*_top.f
-	@echo "$(CELL_VERILOG)/sg13g2_udp.v" >> $(NETLIST_BUILD)/$*_top.f
 	@for model in $(call sram_models,$(call netlist_file,$*)); do echo $$model >> $(NETLIST_BUILD)/$*_top.f; done
 	@grep -v -x "rtl/sva/$*_sva.sv" $(SVA_F) > $(NETLIST_BUILD)/$*_sva.f
 	@echo "netlist: top-level scenario $(NETLIST_SCENARIO_$*) with the $* netlist"
