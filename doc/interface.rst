@@ -43,7 +43,7 @@ package ``eqr_pkg`` reads.
      - Result link receive ports
 
 Derived widths: ``KIDX_W = log2(MAX_WINDOW)`` and
-``ACC_W = 48 + log2(MAX_WINDOW)``.
+``ACC_W = 36 + log2(MAX_WINDOW)``.
 
 Clock and reset
 ---------------
@@ -230,18 +230,21 @@ signed w-bit range.
 IQ correction
 ^^^^^^^^^^^^^
 
-Each raw sample (I, Q) is corrected with the front calibration:
+Each raw sample (I, Q) is corrected with the front calibration and rounded
+once to 4 fraction bits of an ADC LSB:
 
 .. code-block:: text
 
    xi = I - dc_i
    xq = Q - dc_q
-   I' = sat(rnd(m00 * xi + m01 * xq, 14), 14)
-   Q' = sat(rnd(m10 * xi + m11 * xq, 14), 14)
+   I' = sat(rnd(m00 * xi + m01 * xq, 10), 17)
+   Q' = sat(rnd(m10 * xi + m11 * xq, 10), 17)
 
-The matrix entries are signed Q2.14, so identity is ``m00 = m11 = 16384``. A
-sample whose I' or Q' clips is treated as overrange. A missing sample
-(``adc_valid_i`` low) enters the mix as I' = Q' = 0.
+The matrix entries are signed Q2.14, so identity is ``m00 = m11 = 16384``.
+I' and Q' are in units of 1/16 ADC LSB, so the corrected sample covers
+-4096 to +4095.9375 ADC LSB. A sample whose I' or Q' clips is treated as
+overrange. A missing sample (``adc_valid_i`` low) enters the mix as
+I' = Q' = 0.
 
 NCO
 ^^^
@@ -249,27 +252,33 @@ NCO
 Each tone has a frequency word F and a phase offset P, both 32 bits. The phase
 of sample n is ``phi = (F * n + P) mod 2^32``. The phase is split into a
 quadrant ``q = phi[31:30]``, a table address ``a = phi[29:22]`` and a signed
-offset ``d = phi[21:0] - 2^21``.
+offset ``d = phi[21:0] - 2^21`` from the centre of the table bin.
 
-The quarter-wave table holds 256 entries at bin centres:
-
-.. code-block:: text
-
-   T[a] = round(32767 * sin(pi/2 * (a + 0.5) / 256)),  a = 0 .. 255
-
-with ordinary rounding to nearest. Its largest entry is 32767. Sine and
-cosine of the quadrant-zero angle are corrected to first order:
+The quarter-wave table holds 256 sine values T at the bin centres and 256
+slopes G, both scaled by k, the midpoint of the cosine over half a bin:
 
 .. code-block:: text
 
-   s0 = T[a]
-   c0 = T[255 - a]
-   e  = rnd(d * 51472, 13)               (2 pi d in units of 2^-32 turn)
-   s1 = sat(s0 + rnd(c0 * e, 32), 16) limited to +-32767
-   c1 = sat(c0 - rnd(s0 * e, 32), 16) limited to +-32767
+   theta[a] = pi/2 * (a + 0.5) / 256
+   k        = (1 + cos(pi / 1024)) / 2
+   T[a]     = round(2^21 * k * sin(theta[a]))            0 <= T[a] < 2^21
+   G[a]     = round(2^16 * k * sin(theta[a]) * pi / 4)   0 <= G[a] <= 51472
 
-Both s1 and c1 are limited to the range -32767 to +32767. The quadrant then
-gives sine and cosine of phi:
+with ordinary rounding to nearest. The scale k splits the error of the
+first-order correction evenly above and below the exact value. Sine and
+cosine of the quadrant-zero angle are corrected to first order and rounded
+once to the 20-bit output:
+
+.. code-block:: text
+
+   dt = rnd(d, 8)                                 -8192 .. 8192
+   s1 = T[a]       + rnd(G[255 - a] * dt, 16)
+   c1 = T[255 - a] - rnd(G[a] * dt, 16)
+   s  = min(rnd(s1, 2), 524287)
+   c  = min(rnd(c1, 2), 524287)
+
+Both s and c lie in 0 to 524287, in units of 2^-19. The quadrant then gives
+sine and cosine of phi:
 
 .. list-table::
    :header-rows: 1
@@ -278,17 +287,17 @@ gives sine and cosine of phi:
      - sin
      - cos
    * - 0
-     - s1
-     - c1
+     - s
+     - c
    * - 1
-     - c1
-     - -s1
+     - c
+     - -s
    * - 2
-     - -s1
-     - -c1
+     - -s
+     - -c
    * - 3
-     - -c1
-     - s1
+     - -c
+     - s
 
 The NCO has no state. Its phase is computed from the timestamp, so it stays
 coherent across syncs, bank swaps and windows.
@@ -297,7 +306,7 @@ Mixing and window cycles
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each corrected sample x = I' + jQ' is mixed down with ``x * (cos phi - j sin
-phi)``:
+phi)``, exactly:
 
 .. code-block:: text
 
@@ -305,15 +314,24 @@ phi)``:
    im = Q' * cos - I' * sin
 
 Window cycle k of a window whose first sample is n0 covers samples ``n0 + 4k``
-to ``n0 + 4k + 3``. Its demodulated value ``D_k`` is the exact sum of the four
-mixed samples of those sample times, for each tone. A window cycle may span
-two ADC cycles.
+to ``n0 + 4k + 3``. A window cycle may span two ADC cycles. Its demodulated
+value is the exact sum of the four mixed samples, rounded once to 4 fraction
+bits of an ADC LSB, for each tone:
+
+.. code-block:: text
+
+   D_k = rnd(sum of the four mixed samples, 19)       per component
+
+Every component of ``D_k`` is at most 370,729 in magnitude, so it fits 20
+bits signed.
 
 Integration
 ^^^^^^^^^^^
 
 Each tone has a kernel of MAX_WINDOW complex weights ``w_k`` (16-bit signed
-real and imaginary parts, Q1.15). The integrated sum after window cycle k is
+real and imaginary parts, Q1.15), one per window cycle. The default build
+holds 256, and a build with a shorter longest window holds fewer because its
+windows cannot use more. The integrated sum after window cycle k is
 
 .. code-block:: text
 
@@ -321,30 +339,97 @@ real and imaginary parts, Q1.15). The integrated sum after window cycle k is
    Re(w D) = w.re * D.re - w.im * D.im
    Im(w D) = w.re * D.im + w.im * D.re
 
-kept exactly at ``ACC_W`` bits per component, which cannot wrap at full scale
-over MAX_WINDOW cycles. The integrated IQ of a result is
+Each weighted product is below 2^35 in magnitude and is added exactly. S is
+kept at ``ACC_W = 36 + log2(MAX_WINDOW)`` bits per component, which cannot
+wrap at full scale over MAX_WINDOW cycles. The integrated IQ of a result is
 
 .. code-block:: text
 
-   IQ = rnd(S, ACC_W - 32)
+   IQ = rnd(S, log2(MAX_WINDOW) + 18)
 
-per component. Because the corrected samples are at most 8192 in magnitude
-and the NCO is limited to 32767, every component of ``D_k`` is at most
-2,147,418,112 in magnitude, and the integrated IQ always fits 32 bits.
+per component. One output LSB is 1/8 of an ADC LSB of constant input under a
+full-scale real weight over MAX_WINDOW cycles: a constant input of one ADC LSB
+on I, with F = 0, P = 0 and ``w = 32767`` over MAX_WINDOW cycles, reads
+8 LSB. Every component is below 2^17 in magnitude, so the 32-bit output
+never clips.
+
+Precision
+^^^^^^^^^
+
+The integrated IQ of every result that carries no OVERRANGE, SATURATED or
+TIMEBASE flag is within 2 LSB of the ideal result. The ideal result uses the
+same samples, calibration, phase words and weights, and computes in double
+precision: the correction without rounding, the exact sine and cosine of
+``2 pi phi / 2^32``, the mix and the weighted sum without rounding over the
+same window cycles as the result (up to the decision cycle of an early
+result), and one
+round half up of ``S / (2^18 MAX_WINDOW)`` at the output, with S counted in
+units of 1/16 ADC LSB times the weight LSB.
+
+The bound below holds for every MAX_WINDOW, because the output scale grows
+with the window. An error of at most e ADC LSB in each component of every
+``D_k``, under weights whose real and imaginary magnitudes add up to at most
+2^16, moves the output by at most 4e LSB. The corrected sample is at most
+4096 sqrt(2) = 5793 ADC LSB in magnitude, and at most 8192 in
+``|I'| + |Q'|``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Per sample or value
+     - Output LSB
+   * - NCO table and first-order correction, scaled by k
+     - 2.36e-6 of the sample magnitude
+     - 4 x 4 x 5793 x 2.36e-6 = 0.22
+   * - NCO rounding (T, G and dt to 2^-21, and the final rounding to 2^-19)
+     - 1.65e-6 per component, times ``|I'| + |Q'|``
+     - 4 x 4 x 8192 x 1.65e-6 = 0.22
+   * - Corrected-sample rounding
+     - 1/32 ADC LSB per component, sqrt(2)/32 after the mix
+     - 4 x 4 x 0.0442 = 0.71
+   * - Lane-sum rounding of ``D_k``
+     - 1/32 ADC LSB per component
+     - 4 x 0.0313 = 0.13
+   * - Weighted product and accumulation
+     - exact
+     - 0
+   * - Total before the output rounding
+     -
+     - 1.27
+   * - Output rounding
+     - 
+     - 0.5
+
+The design's output is within 1.77 LSB of the unrounded ideal value, so it
+differs from the rounded ideal output by at most 2 LSB. The NCO rounding term
+adds, per component, half an LSB each for T and the rounding of the product,
+0.06 LSB for G and 0.39 LSB for dt, all at 2^-21, and half an LSB at 2^-19.
+The worst case of the first term needs a full-scale sample at the worst phase
+within a table bin, and the third needs rounding errors that align over all
+four lanes and every window cycle, so measured deviations are well below the
+bound.
 
 Early decision
 ^^^^^^^^^^^^^^
 
 Each kernel entry also holds a low threshold ``lo_k`` and a high threshold
 ``hi_k``, 16-bit signed. With early decision enabled for the tone, at every
-window cycle k with ``k >= min_length - 1`` and ``k < L - 1``:
+window cycle k with ``k >= min_length - 1`` and ``k < length - 1``, where
+``length`` is the window's length in cycles:
 
 * ``Re(S_k) >= hi_k * 2^thr_shift`` decides state 1,
 * otherwise ``Re(S_k) <= lo_k * 2^thr_shift`` decides state 0.
 
+``thr_shift`` is 0 to 63 and both compares are exact for every shift. A
+shifted threshold beyond the range of S therefore never decides, or always
+decides, as its sign gives. The compares use the bit-true S_k above, and so
+does the reference model, because a compare is a hard edge that a result
+within 2 LSB of the ideal one can still fall on either side of.
+
 The tone then stops integrating for this window, and its result is the early
-result of cycle k. At ``k = L - 1`` the window ends and the result is the full
-result whatever the thresholds say. ``min_length`` below 1 acts as 1.
+result of cycle k. At ``k = length - 1`` the window ends and the result is the
+full result whatever the thresholds say. ``min_length`` below 1 acts as 1.
 
 Discrimination
 ^^^^^^^^^^^^^^
@@ -415,6 +500,16 @@ and its last sample is ``n0 + 4L - 1``. Window cycle k covers samples
 ``n0 + 4k`` to ``n0 + 4k + 3``. Windows are queued (depth 4) and open at their
 exact first sample, back to back at full rate when one starts right after the
 other.
+
+Every window takes one of the 4 entries of the window queue from the cycle
+after its MEASURE executes. A window whose first sample is on the ADC port in
+the cycle stamped F leaves the queue in cycle F + 1, whether it opens or
+retires as a COLLISION null window. A window that is already null when it
+reaches the head of the queue leaves in the first cycle in which it is at the
+head, and that is 3 cycles after its MEASURE at the earliest. An entry that
+leaves in cycle c can be taken by a MEASURE that executes in cycle c + 1. A
+MEASURE that finds all four entries taken in cycle c stalls, even when one of
+them leaves in c.
 
 Result flags
 ^^^^^^^^^^^^
@@ -505,7 +600,12 @@ At a timebase jump the block:
 The jump is detected at the input register, so the discard and the abort take
 effect 2 cycles after the cycle of the jump. Triggers are compared with the
 timestamp on the port, so a trigger timed for one of those two cycles on the
-new timebase can still leave. Programs must expect a jump to cut a shot short
+new timebase can still leave. A trigger that moved to the output register in
+the cycle before the jump is on the port in the jump cycle, whatever that
+cycle's new timestamp. A trigger whose time the new timebase has already
+passed never leaves. It stays at the head of the queue until the discard, so a
+trigger behind it in time order does not leave either, even when it is timed
+for one of the two cycles. Programs must expect a jump to cut a shot short
 and rerun it.
 
 Sequencer
@@ -535,7 +635,7 @@ State
      - Time reference
    * - RTIME
      - 48
-     - Timestamp of the cycle in which the last WAIT completed
+     - Result time of the last WAIT that completed or timed out
    * - BITS
      - 8
      - Excited bits: bit t set when tone t (or the peer) is in state 1
@@ -746,6 +846,12 @@ a 16-entry queue sorted by time and leave on their own cycle. When the queue is
 full, TRIG and MEASURE stall. A stalled TRIG or MEASURE aborts LATE as soon as
 its time can no longer be met.
 
+A trigger leaves the queue in the cycle before its time, when it moves to the
+output register. Its entry is free for a TRIG or MEASURE that executes in the
+next cycle, the one stamped with the trigger's time. A TRIG or MEASURE that
+finds all 16 entries taken in the cycle in which a trigger leaves stalls for
+that cycle.
+
 MEASURE also stalls while the window queue is full, while fewer record credits
 than enabled tones are free, or while eight shots are armed whose records have
 not all entered the record FIFO. When it executes, it schedules the readout
@@ -760,9 +866,9 @@ credit returns two cycles after the sink accepts the last beat of its record,
 and can be used by a MEASURE in that cycle.
 
 The minimum offset of a TRIG from RTIME that can be met right after a WAIT and
-BRANCH is 3 cycles, when the WAIT has waited at least 4 cycles. A WAIT that
-completes sooner is followed no earlier than 5 cycles after it started (see
-`Execution timing`_), which a program must allow for.
+its BRANCH is 3 cycles, whenever the WAIT completes (see `Result slots and
+WAIT on tones`_ for RTIME). The first instruction of a timeout path can
+schedule a TRIG at RTIME + 3 as well.
 
 Execution timing
 ^^^^^^^^^^^^^^^^
@@ -774,16 +880,26 @@ can be predicted:
   CTRL.START completes.
 * An instruction that does not stall or transfer control is followed by the
   next one in the next cycle.
-* After JUMP, a taken LOOP, or a BRANCH that does not directly follow a WAIT
-  and whose next instruction is not the one after it, the next instruction
+* After JUMP, a taken LOOP, or a BRANCH that is not joined to a WAIT and whose
+  next instruction is not at the following address, the next instruction
   executes 2 cycles later.
 * A WAIT that is not followed by a BRANCH is followed in the cycle after it
   completes.
-* A BRANCH that directly follows a WAIT executes in the WAIT's completion
-  cycle, and its successor executes in the next cycle, but no earlier than 5
-  cycles after the WAIT started.
+* A BRANCH that directly follows a WAIT is joined to it when the WAIT
+  completes 1 or more cycles after the cycle it started in. The BRANCH then
+  executes in the WAIT's completion cycle, and its successor executes in the
+  next cycle, but no earlier than 5 cycles after the WAIT started.
+* A WAIT that completes in the cycle it started in is followed by its BRANCH
+  in the next cycle. That BRANCH is not joined to the WAIT. It uses BITS, LEAK
+  and FLAGACC as the WAIT left them, and its own timing is that of any other
+  BRANCH.
 * A stalled TRIG, MEASURE or WAITUNTIL executes in the first cycle in which it
   can, and the next instruction follows in the next cycle.
+
+The word after a WAIT arrives from the program memory in the WAIT's first
+cycle and is decoded only from a register, from the next cycle on. This is why
+a WAIT that completes in its first cycle cannot resolve its BRANCH in the same
+cycle.
 
 Result slots and WAIT on tones
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -807,13 +923,22 @@ cycle it checks, for every masked tone, the slot of s:
 A result that arrives in a cycle is seen by a WAIT in that same cycle. When
 every masked tone is ready, the WAIT completes: BITS and LEAK are loaded from
 the masked tones' states (unmasked bits are cleared), FLAGACC is set (and
-stays set until a BRANCH) when any masked tone is flagged or LOST, LAST is updated for the masked tones, and RTIME
-is set to the current timestamp. A mask with a bit at or above NUM_TONES
-aborts with cause PROGRAM.
+stays set until a BRANCH) when any masked tone is flagged or LOST, LAST is
+updated for the masked tones, and RTIME is set. A mask with a bit at or above
+NUM_TONES aborts with cause PROGRAM.
+
+RTIME is the timestamp of the cycle in which the WAIT completes, or of the
+cycle 4 cycles after the one it started in when it completes sooner. The
+successor of a WAIT and its BRANCH therefore never executes more than one
+cycle after RTIME, and a TRIG at RTIME + 3 that follows them can always be
+met, however soon the result arrives.
 
 If the WAIT has not completed by the cycle ``t`` cycles after the cycle it
-started in, it takes the timeout path: BITS, LEAK and FLAGACC are left alone
-and the program continues at ``timeout_target``. The first instruction of the
+started in, it takes the timeout path: BITS and LEAK are cleared, FLAGACC is
+set, LAST is left alone, RTIME is set to the timestamp of the cycle after the
+timeout, and the program continues at ``timeout_target``. A BRANCH on the
+timeout path therefore takes its flag policy and never acts on the bits of an
+earlier WAIT. The first instruction of the
 timeout path executes exactly ``t + 2`` cycles after the cycle in which the
 WAIT started, which is within the bound of ``t + 2`` cycles.
 When a result completes the WAIT in the same cycle as the timeout, the result
@@ -877,7 +1002,28 @@ An abort stops the program, records the cause and the program counter, raises
 the ABORT interrupt status bit and discards every queued trigger. A trigger
 already in the output register still leaves. Every armed window whose readout
 trigger is discarded becomes an ABORTED null window. A host stop (CTRL.STOP)
-does the same without a cause and raises STOPPED. The abort causes are:
+does the same without a cause and raises STOPPED.
+
+An abort raised by an instruction records that instruction's address. A
+TIMEBASE abort and a host stop record the address of the instruction in the
+execute stage in the cycle in which they take effect. That instruction still
+executes in that cycle (a SEND is sent, a SET writes its register), unless it
+stalls or aborts itself. A WAIT that has completed stays in the execute stage
+until its successor enters it and has no further effect there, so a jump that
+arrives while a joined WAIT and BRANCH wait for their successor records the
+WAIT's address. A WAIT that times out leaves the execute stage in the cycle
+after its timeout instead, so the cycle between the timeout and the first
+instruction of the timeout path is the middle of a transfer of control.
+When the execute stage is empty, before the first instruction after START or in
+the middle of a transfer of control that takes 2 cycles, the address of the
+next instruction is recorded (the timeout target in the case above).
+
+The program counts as running from the second cycle after the cycle in which
+the write of CTRL.START completes. A TIMEBASE abort that takes effect in the
+first cycle after that write finds no running program, so it aborts nothing
+and the program starts as usual on the new timebase.
+
+The abort causes are:
 
 .. list-table::
    :header-rows: 1
@@ -1324,6 +1470,20 @@ Requests that meet
    * - A timebase jump and a MEASURE
      - The MEASURE is discarded by the abort; its window becomes a TIMEBASE
        null window.
+   * - A TIMEBASE abort and an instruction that executes
+     - The instruction executes first, then the abort takes effect and records
+       the instruction's address (see `Abort and stop`_).
+   * - A TIMEBASE abort in the first cycle after the write of CTRL.START
+     - The program is not yet running. Nothing is aborted, and the program
+       starts as usual.
+   * - A TIMEBASE abort and an instruction that aborts
+     - The instruction's abort wins, and its cause and address are recorded.
+   * - A trigger leaving a full trigger queue and a TRIG or MEASURE
+     - The TRIG or MEASURE stalls for that cycle. It can take the entry in the
+       next cycle.
+   * - A window leaving a full window queue and a MEASURE
+     - The MEASURE stalls for that cycle. It can take the entry in the next
+       cycle.
    * - An error counter increment and its clear
      - The clear wins.
    * - Two error events of one counter
@@ -1339,14 +1499,19 @@ is on the ADC port to the cycle in which the dependent trigger is on the
 trigger port. For a WAIT on the window's tones, then a BRANCH, then a TRIG at
 RTIME + 3, it is 15 cycles, within the limit of 16. The result of the window
 cycle whose last sample is on the port in cycle c reaches the result slots in
-cycle c + 12, where a waiting WAIT completes (RTIME is the timestamp of cycle
-c + 12).
+cycle c + 12. A WAIT that started 4 or more cycles earlier completes in that
+cycle, RTIME is the timestamp of cycle c + 12, and the joined BRANCH resolves
+in the same cycle. Its successor, the TRIG, executes in cycle c + 13, and the
+trigger is on the port in cycle c + 15. The WAIT must therefore start by cycle
+c + 8. A WAIT that starts later sets RTIME 4 cycles after its start, and the
+trigger moves later by the same number of cycles.
 
 Accuracy
 --------
 
-The design computes the arithmetic above exactly, so the integrated IQ equals
-the result of that arithmetic to the bit. The reference model computes the
-same arithmetic as the bit-true result, and separately an ideal result with
-exact sine and cosine and unrounded correction in double precision, against
-which the deviation of the integrated IQ is measured and reported.
+The design computes the arithmetic of the datapath exactly as written above,
+so its integrated IQ equals that arithmetic to the bit. The target is the
+bound under `Precision`_: every result without OVERRANGE, SATURATED or
+TIMEBASE is within 2 LSB of the ideal result. The reference model computes
+both the bit-true and the ideal result, and the testbench checks the bound
+against the ideal one.

@@ -165,10 +165,7 @@ void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, cons
   }
 
   /* The program runs on for two cycles after a jump, so windows it arms there are retired as well */
-  if (eqr_m.tick == eqr_m.jump_ticks[0] + 2 || eqr_m.tick == eqr_m.jump_ticks[1] + 2) {
-    eqr_windows_timebase();
-    eqr_seq_timebase();
-  }
+  if (eqr_m.tick == eqr_m.jump_ticks[0] + 2 || eqr_m.tick == eqr_m.jump_ticks[1] + 2) eqr_windows_timebase();
 
   eqr_adc_cycle(adc_valid, adc_i, adc_q, adc_ovr);
   eqr_windows_tick();
@@ -473,7 +470,8 @@ void eqr_model_stream(int64_t ts, int record_done) {
 }
 
 /* Outputs */
-int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int *iq_tol) {
+int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int *iq_tol,
+                         int *ideal_kind, double *ideal_i, double *ideal_q) {
   for (int i = 0; i < eqr_m.win_count; i++) {
     int index = (eqr_m.win_head + i) % WINDOW_LIST;
     struct window *w = eqr_window_at(index);
@@ -481,7 +479,8 @@ int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int 
     for (int t = 0; t < NUM_TONES; t++) {
       if (!((w->tones >> t) & 1)) continue;
       if (position++ < w->popped) continue;
-      if (!eqr_window_record(index, t, beat0, beat1, mask0, iq_tol)) return 0;
+      if (!eqr_window_record(index, t, beat0, beat1, mask0, iq_tol, ideal_kind, ideal_i, ideal_q))
+        return 0;
       w->popped++;
       eqr_m.records_popped++;
       return 1;
@@ -508,9 +507,11 @@ int eqr_model_pop_trigger(int64_t *ts, int *channel, int *waveform, int *offset)
   return 1;
 }
 
+/* A frame leaves a fixed number of cycles after its SEND, so it is stamped only once its cycle has come,
+   in case a timebase jump falls in between */
 int eqr_model_pop_frame(int64_t *ts, int *frame) {
-  if (eqr_m.frame_out_count == 0) return 0;
-  *ts = eqr_m.frame_out[0].ts;
+  if (eqr_m.frame_out_count == 0 || eqr_m.frame_out[0].tick > eqr_m.tick) return 0;
+  *ts = (int64_t)(((uint64_t)eqr_m.ts - (uint64_t)(eqr_m.tick - eqr_m.frame_out[0].tick)) & TS_MASK);
   *frame = eqr_m.frame_out[0].frame;
   memmove(&eqr_m.frame_out[0], &eqr_m.frame_out[1],
           sizeof(struct frame_out) * (size_t)(eqr_m.frame_out_count - 1));
@@ -533,7 +534,8 @@ static int compare_int(const void *a, const void *b) {
 void eqr_model_report(void) {
   printf("model: records predicted %ld\n", eqr_m.records_predicted);
   printf("model: records with state checked %ld\n", eqr_m.records_state_checked);
-  printf("model: largest IQ deviation from ideal model %.0f LSB\n", eqr_m.max_dev_ideal);
+  printf("model: largest deviation of the bit-true IQ from the ideal model %.0f LSB\n",
+         eqr_m.max_dev_ideal);
   printf("model: early results %ld\n", eqr_m.early_count);
   if (eqr_m.early_count > 0) {
     int *sorted = malloc(sizeof(int) * (size_t)eqr_m.early_count);

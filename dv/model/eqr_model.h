@@ -4,6 +4,8 @@
 
 #include <stdint.h>
 
+#include "eqr_dpi.h"
+
 #ifndef EQR_NUM_TONES
 #define EQR_NUM_TONES 8
 #endif
@@ -30,6 +32,14 @@
 #define RX_QUEUE_DEPTH 8
 #define RESULT_LATENCY 12
 #define SLOTS 4
+
+/* Datapath number formats */
+#define CS_W 17
+#define CORR_SHIFT 10
+#define NCO_MAX 524287
+#define D_SHIFT 19
+#define PROD_W 36
+#define OUT_W 32
 
 /* Field extraction */
 #define BITS_OF(word, hi, lo) ((unsigned)(((word) >> (lo)) & ((1ull << ((hi) - (lo) + 1)) - 1)))
@@ -114,6 +124,8 @@ struct result {
   int32_t iq_i, iq_q;
   uint64_t mask0;
   int iq_tol;
+  int ideal_kind;
+  double ideal_i, ideal_q;
   int state_checked;
   int slot_state;
   unsigned slot_flags;
@@ -153,6 +165,8 @@ struct window {
   int64_t trig_time;
   int64_t n0;
   int64_t arm_tick;
+  int64_t queue_ready;
+  int64_t queue_left;
   int status;
   unsigned null_cause;
   int64_t pos;
@@ -176,10 +190,11 @@ struct trigger {
   int64_t time;
   int channel, waveform, offset;
   int window;
+  int stranded;
 };
 
 struct frame_out {
-  int64_t ts;
+  int64_t tick;
   int frame;
 };
 
@@ -187,6 +202,7 @@ struct record_out {
   uint64_t beat0, beat1, mask0;
   int iq_tol;
 };
+
 
 struct rx_entry {
   int seq, state, flagged, marks;
@@ -276,8 +292,11 @@ struct model {
   int64_t exec_tick;
   int wait_started;
   int64_t wait_start_tick;
+  unsigned wait_hold_pc;
+  int64_t wait_hold_until;
   int64_t stop_tick;
   int64_t tref_load_tick;
+  int64_t run_tick;
   int64_t last_irq_tick;
   int64_t last_busy_tick;
   int ever_started;
@@ -336,12 +355,15 @@ extern struct model eqr_m;
 int64_t eqr_rnd(int64_t x, int s);
 int64_t eqr_sat(int64_t x, int w);
 int64_t eqr_sext(uint64_t x, int w);
+int eqr_window_bits(void);
 int eqr_acc_w(void);
+int eqr_out_shift(void);
 void eqr_event(int64_t tick, int counter, unsigned amount, unsigned irq_bits, int fuzzy);
 void eqr_counter_uncertain(int counter);
 
 /* Datapath */
 int eqr_nco_table(int a);
+int eqr_nco_slope(int a);
 void eqr_nco(uint32_t phi, int *sin_out, int *cos_out);
 void eqr_correct(const struct cal_bank *bank, int raw_i, int raw_q, int *out_i, int *out_q,
                  int *clipped, double *ideal_i, double *ideal_q);
@@ -363,7 +385,7 @@ int eqr_shots_armed(void);
 void eqr_windows_reset(void);
 struct window *eqr_window_at(int index);
 int eqr_window_record(int index, int tone, uint64_t *beat0, uint64_t *beat1, uint64_t *mask0,
-                      int *iq_tol);
+                      int *iq_tol, int *ideal_kind, double *ideal_i, double *ideal_q);
 
 /* Raw capture */
 void eqr_capture_reset(void);
@@ -377,7 +399,6 @@ void eqr_seq_start(int64_t tick);
 void eqr_seq_stop(int64_t tick);
 void eqr_seq_cycle(void);
 void eqr_seq_jump(int64_t previous_ts);
-void eqr_seq_timebase(void);
 void eqr_seq_slot_write(int tone, uint16_t shot, int state, unsigned flags, int uncertain);
 void eqr_trig_issue(void);
 

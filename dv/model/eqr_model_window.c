@@ -7,6 +7,7 @@
 #include "eqr_model.h"
 
 #define ALL_IQ_TOL 0x7FFFFFFF
+#define BIT_TRUE_TOL 0
 
 static const uint64_t FIELD_STATE = 3ull << 24;
 static const uint64_t FIELD_CONF = 3ull << 26;
@@ -27,8 +28,11 @@ static int tone_count(unsigned tones) {
   for (int var##_i = 0, var = eqr_m.win_head; var##_i < eqr_m.win_count;          \
        var##_i++, var = (eqr_m.win_head + var##_i) % WINDOW_LIST)
 
+static int64_t queue_last_left;
+
 void eqr_windows_reset(void) {
   memset(eqr_m.windows, 0, sizeof(eqr_m.windows));
+  queue_last_left = -1;
   eqr_m.win_head = 0;
   eqr_m.win_count = 0;
   eqr_m.open_window = -1;
@@ -60,12 +64,16 @@ static void record_fields(struct window *w, int tone, uint64_t *beat0, uint64_t 
 }
 
 int eqr_window_record(int index, int tone, uint64_t *beat0, uint64_t *beat1, uint64_t *mask0,
-                      int *iq_tol) {
+                      int *iq_tol, int *ideal_kind, double *ideal_i, double *ideal_q) {
   struct window *w = eqr_window_at(index);
-  if (!w->tone[tone].res.valid) return 0;
+  const struct result *r = &w->tone[tone].res;
+  if (!r->valid) return 0;
   record_fields(w, tone, beat0, beat1);
-  *mask0 = w->tone[tone].res.mask0;
-  *iq_tol = w->tone[tone].res.iq_tol;
+  *mask0 = r->mask0;
+  *iq_tol = r->iq_tol;
+  *ideal_kind = r->ideal_kind;
+  *ideal_i = r->ideal_i;
+  *ideal_q = r->ideal_q;
   return 1;
 }
 
@@ -106,12 +114,18 @@ static void account_result(struct window *w, int tone, int64_t slot_tick) {
     eqr_event(slot_tick, ERR_GUARD, 1, IRQ_ERROR, 0);
 }
 
+/* A null window leaves the window queue at the head, 3 cycles after its MEASURE at the earliest */
+static int64_t retire_tick(const struct window *w) {
+  return w->arm_tick + 3 > eqr_m.tick + 1 ? w->arm_tick + 3 : eqr_m.tick + 1;
+}
+
 /* Retire a window with zero IQ and its cause */
 static void make_null(int index, unsigned cause) {
   struct window *w = eqr_window_at(index);
   if (eqr_m.open_window == index) eqr_m.open_window = -1;
   w->status = WIN_NULL;
   w->null_cause = cause;
+  w->queue_ready = cause == FLAG_COLLISION ? eqr_m.tick + (w->n0 / 4 + 1 - eqr_m.ts) : retire_tick(w);
   w->null_waiting = 1;
   eqr_m.null_waiting++;
   for (int t = 0; t < NUM_TONES; t++) {
@@ -122,7 +136,8 @@ static void make_null(int index, unsigned cause) {
     r->state = STATE_NONE;
     r->flags = cause;
     r->mask0 = ~0ull;
-    r->iq_tol = 2;
+    r->iq_tol = BIT_TRUE_TOL;
+    r->ideal_kind = EQR_IDEAL_NULL;
     w->tone[t].done = 1;
     account_result(w, t, eqr_m.tick + 1);
   }
@@ -149,6 +164,8 @@ int eqr_window_arm(int64_t trig_time, int offset, int length, unsigned tones, in
   w->arm_tick = eqr_m.tick;
   w->n0 = 4 * (trig_time + (eqr_m.active.delay & 0xFF)) + offset + ((eqr_m.active.delay >> 8) & 3);
   w->status = WIN_QUEUED;
+  w->queue_ready = INT64_MAX;
+  w->queue_left = -1;
   w->results_left = tone_count(tones);
   w->cal_uncertain = eqr_m.swap_apply_tick >= eqr_m.tick - 2 && eqr_m.swap_apply_tick >= 0;
   eqr_m.win_count++;
@@ -168,18 +185,35 @@ void eqr_window_discard(int index, unsigned cause) {
 void eqr_windows_timebase(void) {
   FOR_WINDOWS(index) {
     struct window *w = eqr_window_at(index);
+    if (w->queue_left < 0 && w->status == WIN_NULL) w->queue_ready = retire_tick(w);
     if (w->status == WIN_QUEUED) make_null(index, FLAG_TIMEBASE);
     if (w->status == WIN_OPEN) w->run_flags |= FLAG_TIMEBASE;
   }
   eqr_m.prev_end_valid = 0;
 }
 
+/* Window queue entries taken, counting one that leaves in this cycle */
 int eqr_windows_queued(void) {
   int count = 0;
   FOR_WINDOWS(index) {
-    if (eqr_window_at(index)->status == WIN_QUEUED) count++;
+    struct window *w = eqr_window_at(index);
+    if (w->queue_left < 0 || w->queue_left >= eqr_m.tick) count++;
   }
   return count;
+}
+
+/* Let the head of the window queue leave, one window per cycle */
+static void window_queue_tick(void) {
+  FOR_WINDOWS(index) {
+    struct window *w = eqr_window_at(index);
+    if (w->queue_left >= 0) continue;
+    int64_t head_since = w->arm_tick + 1 > queue_last_left + 1 ? w->arm_tick + 1 : queue_last_left + 1;
+    if (eqr_m.tick >= head_since && eqr_m.tick >= w->queue_ready) {
+      w->queue_left = eqr_m.tick;
+      queue_last_left = eqr_m.tick;
+    }
+    return;
+  }
 }
 
 int eqr_windows_in_flight(void) {
@@ -206,6 +240,7 @@ static void blind_result(struct result *r, int early_possible) {
   if (early_possible)
     r->mask0 &= ~(FIELD_CYCLE | flag_field(FLAG_EARLY | FLAG_OVERRANGE | FLAG_GAP));
   r->iq_tol = ALL_IQ_TOL;
+  r->ideal_kind = EQR_IDEAL_UNKNOWN;
   r->state_checked = 0;
 }
 
@@ -214,16 +249,19 @@ static void finish_result(int index, int tone, int cycle, int early_state) {
   struct window_tone *wt = &w->tone[tone];
   struct result *r = &wt->res;
   const struct tone_cal *tc = &eqr_m.active.tone[tone];
-  int acc_shift = eqr_acc_w() - 32;
+  int out_shift = eqr_out_shift();
 
   memset(r, 0, sizeof(*r));
   r->valid = 1;
   r->cycle = cycle;
-  r->iq_i = (int32_t)eqr_rnd(wt->s_re, acc_shift);
-  r->iq_q = (int32_t)eqr_rnd(wt->s_im, acc_shift);
+  r->iq_i = (int32_t)eqr_rnd(wt->s_re, out_shift);
+  r->iq_q = (int32_t)eqr_rnd(wt->s_im, out_shift);
   r->flags = w->run_flags & (FLAG_OVERRANGE | FLAG_GAP | FLAG_TIMEBASE);
   r->mask0 = ~0ull;
-  r->iq_tol = 2;
+  r->iq_tol = BIT_TRUE_TOL;
+  r->ideal_kind = EQR_IDEAL_KNOWN;
+  r->ideal_i = ldexp(wt->s_ideal_re, -out_shift);
+  r->ideal_q = ldexp(wt->s_ideal_im, -out_shift);
 
   if (early_state >= 0) {
     r->state = early_state;
@@ -257,12 +295,10 @@ static void finish_result(int index, int tone, int cycle, int early_state) {
       r->slot_uncertain = 1;
   }
 
-  /* Ideal result from exact sine, cosine and correction */
-  if (!(r->flags & (FLAG_OVERRANGE | FLAG_TIMEBASE)) && !w->cal_uncertain && !w->kernel_unknown) {
-    double scale = ldexp(1.0, -acc_shift);
-    double ideal_i = floor(wt->s_ideal_re * scale + 0.5);
-    double ideal_q = floor(wt->s_ideal_im * scale + 0.5);
-    double dev = fmax(fabs(ideal_i - r->iq_i), fabs(ideal_q - r->iq_q));
+  /* Bit-true result against the ideal one */
+  unsigned excluded = FLAG_OVERRANGE | FLAG_SATURATED | FLAG_TIMEBASE;
+  if (!(r->flags & excluded) && !w->cal_uncertain && !w->kernel_unknown) {
+    double dev = fmax(fabs(floor(r->ideal_i + 0.5) - r->iq_i), fabs(floor(r->ideal_q + 0.5) - r->iq_q));
     if (dev > eqr_m.max_dev_ideal) eqr_m.max_dev_ideal = dev;
   }
 
@@ -300,8 +336,12 @@ static void finish_cycle(int index, int cycle) {
     int lo = (int)eqr_sext((entry >> 32) & 0xFFFF, 16);
     int hi = (int)eqr_sext((entry >> 48) & 0xFFFF, 16);
 
-    wt->s_re += w_re * wt->d_re - w_im * wt->d_im;
-    wt->s_im += w_re * wt->d_im + w_im * wt->d_re;
+    int64_t d_re = eqr_rnd(wt->d_re, D_SHIFT);
+    int64_t d_im = eqr_rnd(wt->d_im, D_SHIFT);
+    wt->s_re += w_re * d_re - w_im * d_im;
+    wt->s_im += w_re * d_im + w_im * d_re;
+    if (eqr_sat(wt->s_re, eqr_acc_w()) != wt->s_re || eqr_sat(wt->s_im, eqr_acc_w()) != wt->s_im)
+      fprintf(stderr, "model: integrated sum of tone %d exceeds ACC_W\n", t);
     wt->s_ideal_re += (double)w_re * wt->d_ideal_re - (double)w_im * wt->d_ideal_im;
     wt->s_ideal_im += (double)w_re * wt->d_ideal_im + (double)w_im * wt->d_ideal_re;
     wt->d_re = wt->d_im = 0;
@@ -338,9 +378,9 @@ static void feed_sample(int index, int64_t n, int corr_i, int corr_q, double ide
     wt->d_re += (int64_t)corr_i * cos_v + (int64_t)corr_q * sin_v;
     wt->d_im += (int64_t)corr_q * cos_v - (int64_t)corr_i * sin_v;
 
-    double angle = 2.0 * EQR_PI * (double)phi / 4294967296.0;
-    double cos_i = 32767.0 * cos(angle);
-    double sin_i = 32767.0 * sin(angle);
+    double angle = 2.0 * EQR_PI * ldexp((double)phi, -32);
+    double cos_i = cos(angle);
+    double sin_i = sin(angle);
     wt->d_ideal_re += ideal_i * cos_i + ideal_q * sin_i;
     wt->d_ideal_im += ideal_q * cos_i - ideal_i * sin_i;
   }
@@ -398,6 +438,7 @@ void eqr_adc_cycle(int adc_valid, const int *adc_i, const int *adc_q, int adc_ov
         if (w->n0 < n) fprintf(stderr, "model: window of shot %u opens late\n", w->shot);
         w->status = WIN_OPEN;
         w->open_tick = eqr_m.tick;
+        w->queue_ready = eqr_m.tick + 1;
         if (eqr_m.last_jump_tick >= 0 && eqr_m.tick - eqr_m.last_jump_tick <= 8)
           w->run_flags |= FLAG_TIMEBASE;
         eqr_m.open_window = index;
@@ -416,6 +457,8 @@ void eqr_adc_cycle(int adc_valid, const int *adc_i, const int *adc_q, int adc_ov
 
 /* Deliver results that reach the slots on this tick */
 void eqr_windows_tick(void) {
+  window_queue_tick();
+
   for (int i = 0; i < eqr_m.pending_count;) {
     struct pending *p = &eqr_m.pending[i];
     if (p->tick > eqr_m.tick) {
@@ -448,7 +491,7 @@ void eqr_windows_tick(void) {
   /* Drop windows that are finished and fully sent */
   while (eqr_m.win_count > 0) {
     struct window *w = eqr_window_at(eqr_m.win_head);
-    if (w->status == WIN_QUEUED || w->status == WIN_OPEN) break;
+    if (w->status == WIN_QUEUED || w->status == WIN_OPEN || w->queue_left < 0) break;
     if (w->delivered < tone_count(w->tones) || w->popped < tone_count(w->tones)) break;
     eqr_m.win_head = (eqr_m.win_head + 1) % WINDOW_LIST;
     eqr_m.win_count--;

@@ -51,38 +51,70 @@ static void test_rounding(void) {
   check_value(eqr_rnd(-3, 1), -1, "rnd(-3, 1)");
   check_value(eqr_rnd(-1, 1), 0, "rnd(-1, 1) rounds half up");
   check_value(eqr_rnd(-5, 0), -5, "rnd(x, 0)");
-  check_value(eqr_sat(9000, 14), 8191, "sat to 14 bits, high");
-  check_value(eqr_sat(-9000, 14), -8192, "sat to 14 bits, low");
+  check_value(eqr_sat(70000, CS_W), 65535, "sat to 17 bits, high");
+  check_value(eqr_sat(-70000, CS_W), -65536, "sat to 17 bits, low");
   check_value(eqr_sext(0xFFF, 12), -1, "sign extension of 12 bits");
 }
 
-static void test_nco(void) {
-  printf("nco: table and corrected outputs\n");
-  check_value(eqr_nco_table(0), 101, "T[0]");
-  check_value(eqr_nco_table(1), 302, "T[1]");
-  check_value(eqr_nco_table(128), 23241, "T[128]");
-  check_value(eqr_nco_table(255), 32767, "T[255]");
+/* Table entries from their definition, with k written as 1 - sin^2(pi / 2048) */
+static double table_exact(int a, int slope) {
+  double k = 1.0 - sin(EQR_PI / 2048.0) * sin(EQR_PI / 2048.0);
+  double value = k * cos(EQR_PI / 2.0 * (255.5 - a) / 256.0);
+  return slope ? ldexp(value * EQR_PI / 4.0, 16) : ldexp(value, 21);
+}
 
+static void test_nco(void) {
+  printf("nco: tables and corrected outputs\n");
+  check_value(eqr_nco_table(0), 6434, "T[0] = round(2^21 k sin(pi/1024)) = round(6433.957)");
+  check_value(eqr_nco_table(255), 2097137, "T[255] = round(2097137.196)");
+  check_value(eqr_nco_slope(0), 158, "G[0] = round(157.913)");
+  check_value(eqr_nco_slope(255), 51471, "G[255] = round(51470.8)");
+
+  int tables_match = 1, tables_in_range = 1;
+  for (int a = 0; a < 256; a++) {
+    if (eqr_nco_table(a) != (int)floor(table_exact(a, 0) + 0.5)) tables_match = 0;
+    if (eqr_nco_slope(a) != (int)floor(table_exact(a, 1) + 0.5)) tables_match = 0;
+    if (eqr_nco_table(a) < 0 || eqr_nco_table(a) >= (1 << 21) || eqr_nco_slope(a) > 51472)
+      tables_in_range = 0;
+  }
+  check(tables_match, "all 256 T and G entries equal the rounded definition");
+  check(tables_in_range, "T below 2^21 and G at most 51472");
+
+  /* Phase 0: s1 = 6434 + rnd(-51471 * 8192, 16) = 0, c1 = 2097137 - rnd(-158 * 8192, 16) = 2097157 */
   int s, c;
   eqr_nco(0, &s, &c);
-  check(abs(s) <= 1 && c == 32767, "phase 0 gives sine 0 and cosine 32767");
+  check(s == 0 && c == NCO_MAX, "phase 0 gives sine 0 and cosine limited to 524287");
   eqr_nco(0x40000000u, &s, &c);
-  check(s == 32767 && abs(c) <= 1, "quarter turn gives sine 32767");
+  check(s == NCO_MAX && c == 0, "quarter turn gives sine 524287 and cosine 0");
   eqr_nco(0x80000000u, &s, &c);
-  check(abs(s) <= 1 && c == -32767, "half turn gives cosine -32767");
+  check(s == 0 && c == -NCO_MAX, "half turn gives cosine -524287");
+  eqr_nco(0xC0000000u, &s, &c);
+  check(s == -NCO_MAX && c == 0, "three-quarter turn gives sine -524287");
 
-  double worst = 0;
-  uint32_t phase = 12345;
-  for (int i = 0; i < 200000; i++) {
-    phase = phase * 1664525u + 1013904223u;
+  /* Bin centre a = 128: s = rnd(1487449, 2) */
+  eqr_nco(0x20200000u, &s, &c);
+  check_value(s, 371862, "sine at the centre of bin 128");
+  check_value(c, (long long)floor((double)eqr_nco_table(127) / 4.0 + 0.5), "cosine at the centre of bin 128");
+
+  /* Every address with every rounded offset stays in 0 .. 524287 */
+  int in_range = 1;
+  for (uint32_t phase = 0; phase < 0x40000000u; phase += 256) {
     eqr_nco(phase, &s, &c);
-    double angle = 2 * EQR_PI * phase / 4294967296.0;
-    worst = fmax(worst, fabs(s - 32767 * sin(angle)));
-    worst = fmax(worst, fabs(c - 32767 * cos(angle)));
+    if (s < 0 || s > NCO_MAX || c < 0 || c > NCO_MAX) in_range = 0;
   }
-  printf("  nco: largest error against exact sine %.3f LSB\n", worst);
-  /* Table rounding 0.5, correction rounding 0.5 and the dropped second-order term 0.154 */
-  check(worst <= 1.16, "NCO within 1.16 LSB of 32767 sin and cos");
+  check(in_range, "quadrant-zero sine and cosine lie in 0 to 524287 for every address and dt");
+
+  /* Table, first-order and rounding terms of the precision budget, per component */
+  double worst = 0;
+  for (uint32_t phase = 0; phase < 0x40000000u; phase += 97) {
+    eqr_nco(phase, &s, &c);
+    double angle = 2.0 * EQR_PI * ldexp((double)phase, -32);
+    worst = fmax(worst, fabs(s - ldexp(sin(angle), 19)));
+    worst = fmax(worst, fabs(c - ldexp(cos(angle), 19)));
+  }
+  double bound = ldexp(2.36e-6 + 1.65e-6, 19);
+  printf("  nco: largest error against exact sine and cosine %.3f of 2^-19, bound %.3f\n", worst, bound);
+  check(worst <= bound, "NCO within 4.01e-6 of exact sine and cosine");
 }
 
 static void test_correction(void) {
@@ -94,19 +126,91 @@ static void test_correction(void) {
   int i_out, q_out, clipped;
   double ideal_i, ideal_q;
   eqr_correct(&bank, 1000, -2048, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
-  check(i_out == 1000 && q_out == -2048 && !clipped, "identity passes samples through");
+  check(i_out == 16000 && q_out == -32768 && !clipped, "identity scales samples by 16");
 
   bank.dc = (0xFFFu << 16) | 10;
   bank.iq_m0 = 0x10000u | 32767;
   eqr_correct(&bank, 2047, 5, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
-  /* I' = rnd(32767 * 2037 + 1 * 6, 14) = rnd(66746385, 14) = 4074 */
-  check_value(i_out, 4074, "DC and matrix, I");
-  check_value(q_out, 6, "DC and matrix, Q");
+  /* I' = rnd(32767 * 2037 + 1 * 6, 10) = rnd(66746385, 10) = 65182, Q' = 16384 * 6 / 1024 = 96 */
+  check_value(i_out, 65182, "DC and matrix, I");
+  check_value(q_out, 96, "DC and matrix, Q");
+  check(fabs(ideal_i - 66746385.0 / 1024.0) < 1e-9, "unrounded I kept for the ideal model");
+
+  /* 16387 * 4095 + 1793 * 2 = 67108351 rounds to 65535, one more rounds to 65536 and clips */
+  bank.dc = 0x800u;
+  bank.iq_m0 = 1793u << 16 | 16387u;
+  eqr_correct(&bank, 2047, 2, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
+  check(i_out == 65535 && !clipped, "largest I' below the clip is not clipped");
+  bank.iq_m0 = 211u << 16 | 16387u;
+  eqr_correct(&bank, 2047, 17, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
+  check(i_out == 65535 && clipped, "I' of 65536 clips to 65535 and reports it");
+
+  /* -16387 * 4095 - 4099 = -2^26 gives -65536 exactly, 513 less rounds to -65537 and clips */
+  bank.iq_m0 = (uint32_t)(-4099 & 0xFFFF) << 16 | (uint32_t)(-16387 & 0xFFFF);
+  eqr_correct(&bank, 2047, 1, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
+  check(i_out == -65536 && !clipped, "I' of -65536 is not clipped");
+  bank.iq_m0 = (uint32_t)(-4612 & 0xFFFF) << 16 | (uint32_t)(-16387 & 0xFFFF);
+  eqr_correct(&bank, 2047, 1, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
+  check(i_out == -65536 && clipped, "I' of -65537 clips to -65536 and reports it");
 
   bank.dc = 0x08000800u;
   bank.iq_m0 = 0x7FFF7FFFu;
   eqr_correct(&bank, 2047, 2047, &i_out, &q_out, &clipped, &ideal_i, &ideal_q);
-  check(i_out == 8191 && clipped, "correction clips to 8191 and reports it");
+  check(i_out == 65535 && clipped, "correction clips to 65535 and reports it");
+}
+
+/* Constant sample at F = 0 over a full window, bit-true against the ideal arithmetic */
+static void test_precision_bound(void) {
+  printf("datapath: constant full-scale samples over a full window against the ideal result\n");
+  /* Raw I and Q, DC I and Q, then m00, m01, m10, m11 */
+  static const int front[][8] = {{2047, 2047, 0, 0, 32752, 0, 0, 32752},
+                                 {2047, -2048, -2048, 952, 16387, -1, -16388, 0},
+                                 {2047, 2047, 0, 0, 16384, 0, 0, 16384},
+                                 {-2048, -2048, 0, 0, 16384, 0, 0, 16384},
+                                 {1, 0, 0, 0, 16384, 0, 0, 16384}};
+  static const int weight[][2] = {{-32768, -32768}, {32767, -32768}, {32767, 0}, {23170, -23170}};
+  int bits = eqr_window_bits();
+  double largest = 0, largest_unrounded = 0;
+
+  for (int sample = 0; sample < 5; sample++) {
+    const int *f = front[sample];
+    struct cal_bank bank;
+    memset(&bank, 0, sizeof(bank));
+    bank.dc = (uint32_t)(f[2] & 0xFFF) | (uint32_t)(f[3] & 0xFFF) << 16;
+    bank.iq_m0 = (uint32_t)(f[4] & 0xFFFF) | (uint32_t)(f[5] & 0xFFFF) << 16;
+    bank.iq_m1 = (uint32_t)(f[6] & 0xFFFF) | (uint32_t)(f[7] & 0xFFFF) << 16;
+    int corr_i, corr_q, clipped;
+    double ideal_i, ideal_q;
+    eqr_correct(&bank, f[0], f[1], &corr_i, &corr_q, &clipped, &ideal_i, &ideal_q);
+    if (clipped) {
+      check(0, "precision sample set clips");
+      continue;
+    }
+
+    for (uint32_t step = 0; step < 70000; step++) {
+      uint32_t phase = step * 61357u + (step & 7) * 128u;
+      int s, c;
+      eqr_nco(phase, &s, &c);
+      int64_t d_re = eqr_rnd(4 * ((int64_t)corr_i * c + (int64_t)corr_q * s), D_SHIFT);
+      int64_t d_im = eqr_rnd(4 * ((int64_t)corr_q * c - (int64_t)corr_i * s), D_SHIFT);
+      double angle = 2 * EQR_PI * ldexp((double)phase, -32);
+      double mix_re = 4 * (ideal_i * cos(angle) + ideal_q * sin(angle));
+      double mix_im = 4 * (ideal_q * cos(angle) - ideal_i * sin(angle));
+      for (int w = 0; w < 4; w++) {
+        int64_t w_re = weight[w][0], w_im = weight[w][1];
+        int64_t iq_re = eqr_rnd((w_re * d_re - w_im * d_im) << bits, bits + 18);
+        int64_t iq_im = eqr_rnd((w_re * d_im + w_im * d_re) << bits, bits + 18);
+        double exact_re = ldexp(w_re * mix_re - w_im * mix_im, -18);
+        double exact_im = ldexp(w_re * mix_im + w_im * mix_re, -18);
+        largest = fmax(largest, fmax(fabs(iq_re - floor(exact_re + 0.5)), fabs(iq_im - floor(exact_im + 0.5))));
+        largest_unrounded = fmax(largest_unrounded, fmax(fabs(iq_re - exact_re), fabs(iq_im - exact_im)));
+      }
+    }
+  }
+  printf("  datapath: largest deviation %.0f LSB, %.3f LSB before the output rounding of the ideal\n", largest,
+         largest_unrounded);
+  check(largest <= 2, "bit-true IQ within 2 LSB of the ideal result");
+  check(largest_unrounded <= 1.77, "bit-true IQ within 1.77 LSB of the unrounded ideal result");
 }
 
 static void test_discriminator(void) {
@@ -158,6 +262,10 @@ static void test_early(void) {
   check_value(eqr_early_compare((1000 << 4) - 1, -5, 1000, 4), -1, "below hi undecided");
   check_value(eqr_early_compare(-5 * 16, -5, 1000, 4), 0, "at lo decides 0");
   check_value(eqr_early_compare(-5 * 16 + 1, -5, 1000, 4), -1, "above lo undecided");
+  check_value(eqr_early_compare(0, -1, 0, 63), 1, "shift 63: 0 >= 0 * 2^63 decides 1");
+  check_value(eqr_early_compare(-5, 0, 1, 63), 0, "shift 63: -5 <= 0 decides 0");
+  check_value(eqr_early_compare(1LL << 44, -1, 1, 63), -1, "shift 63: 2^44 lies between -2^63 and 2^63");
+  check_value(eqr_early_compare(-(1LL << 44), -1, 1, 63), -1, "shift 63: -2^44 above -2^63 is undecided");
 }
 
 /* Bench stand-in for the end-to-end cases */
@@ -168,9 +276,16 @@ static void test_early(void) {
 static int64_t bench_ts;
 static int frames_on_port[8];
 static int frame_data[8];
+static int constant_input;
+static int constant_i;
 
 static void adc_sample(int64_t ts, int *adc_i, int *adc_q) {
   for (int j = 0; j < 4; j++) {
+    if (constant_input) {
+      adc_i[j] = constant_i;
+      adc_q[j] = 0;
+      continue;
+    }
     uint32_t phi = (uint32_t)((uint64_t)TONE_FREQ * (uint64_t)(4 * ts + j));
     double angle = 2 * EQR_PI * phi / 4294967296.0;
     adc_i[j] = (int)lround(AMPLITUDE * cos(angle));
@@ -213,7 +328,7 @@ static void load_calibration(int early) {
   apb(1, EQR_IQ_M1, 16384u << 16, NULL);
   apb(1, EQR_DELAY, 2, NULL);
   apb(1, EQR_NCO_FREQ(0), TONE_FREQ, NULL);
-  apb(1, EQR_DISC_SHIFT(0), 31, NULL);
+  apb(1, EQR_DISC_SHIFT(0), 20, NULL);
   apb(1, EQR_ROT(0), 16384, NULL);
   apb(1, EQR_B01(0), 32767, NULL);
   apb(1, EQR_E01(0), (uint32_t)(-30000) & 0xFFFFF, NULL);
@@ -280,8 +395,11 @@ static void test_feedback(int early) {
   check_value(ts - last_sample_cycle, 15, "feedback latency in cycles");
 
   uint64_t beat0, beat1, mask0;
-  int iq_tol;
-  check(eqr_model_pop_record(&beat0, &beat1, &mask0, &iq_tol), "record predicted");
+  int iq_tol, ideal_kind;
+  double model_ideal_i, model_ideal_q;
+  check(eqr_model_pop_record(&beat0, &beat1, &mask0, &iq_tol, &ideal_kind, &model_ideal_i,
+                             &model_ideal_q),
+        "record predicted");
   check_value(beat0 & 0xF, 1, "record type");
   check_value((beat0 >> 24) & 3, 1, "record state");
   check_value((beat0 >> 26) & 3, 3, "record confidence");
@@ -292,9 +410,10 @@ static void test_feedback(int early) {
     return;
   }
   check_value(mask0, ~0ull, "record fully checked");
-  check_value(iq_tol, 2, "IQ tolerance");
+  check_value(iq_tol, 0, "IQ compared bit for bit");
+  check_value(ideal_kind, EQR_IDEAL_KNOWN, "ideal IQ known");
 
-  /* Ideal integrated I from the same ADC samples with exact sine and cosine */
+  /* Ideal IQ from the same ADC samples, 16 units per ADC LSB, weight 32767 */
   double sum_i = 0, sum_q = 0;
   for (int64_t n = 4 * (readout + 2); n < 4 * (readout + 2) + 128; n++) {
     int adc_i[4], adc_q[4];
@@ -302,14 +421,16 @@ static void test_feedback(int early) {
     uint32_t phi = (uint32_t)((uint64_t)TONE_FREQ * (uint64_t)n);
     double angle = 2 * EQR_PI * phi / 4294967296.0;
     double x = adc_i[n % 4], y = adc_q[n % 4];
-    sum_i += 32767.0 * 32767.0 * (x * cos(angle) + y * sin(angle));
-    sum_q += 32767.0 * 32767.0 * (y * cos(angle) - x * sin(angle));
+    sum_i += 16.0 * 32767.0 * (x * cos(angle) + y * sin(angle));
+    sum_q += 16.0 * 32767.0 * (y * cos(angle) - x * sin(angle));
   }
-  double scale = ldexp(1.0, -eqr_acc_w() + 32);
+  double scale = ldexp(1.0, -(18 + eqr_window_bits()));
   int32_t iq_i = (int32_t)(beat1 & 0xFFFFFFFF), iq_q = (int32_t)(beat1 >> 32);
   double ideal_i = floor(sum_i * scale + 0.5), ideal_q = floor(sum_q * scale + 0.5);
   printf("  integrated I %d, ideal %.0f; Q %d, ideal %.0f\n", iq_i, ideal_i, iq_q, ideal_q);
-  check(fabs(iq_i - ideal_i) < 1e-4 * fabs(ideal_i), "integrated I within 1e-4 of the ideal sum");
+  check(fabs(iq_i - ideal_i) <= 2 && fabs(iq_q - ideal_q) <= 2, "integrated IQ within 2 LSB of the ideal");
+  check(fabs(model_ideal_i - sum_i * scale) < 1e-6 && fabs(model_ideal_q - sum_q * scale) < 1e-6,
+        "model ideal IQ equals the sum worked here");
   check_value((long long)eqr_m.max_dev_ideal,
               (long long)fmax(fabs(iq_i - ideal_i), fabs(iq_q - ideal_q)),
               "tracked deviation from the ideal model");
@@ -366,11 +487,51 @@ static void test_late_and_timeout(void) {
   check_value(count, 1, "ORDER counter");
 
   uint64_t beat0, beat1, mask0;
-  int iq_tol;
-  check(eqr_model_pop_record(&beat0, &beat1, &mask0, &iq_tol), "null record predicted");
+  int iq_tol, ideal_kind;
+  double ideal_i, ideal_q;
+  check(eqr_model_pop_record(&beat0, &beat1, &mask0, &iq_tol, &ideal_kind, &ideal_i, &ideal_q),
+        "null record predicted");
   check_value((beat0 >> 24) & 3, 3, "null record state NONE");
   check_value((beat0 >> 28) & 0x7FF, EQR_FLAG_ABORTED, "null record flagged ABORTED");
   check_value(beat1, 0, "null record IQ zero");
+  check_value(ideal_kind, EQR_IDEAL_NULL, "null record left out of the ideal check");
+}
+
+/* One ADC LSB on I at F = 0, P = 0 under w = 32767 for MAX_WINDOW cycles */
+static void test_resolution(void) {
+  printf("end to end: one ADC LSB over a full window reads 8 LSB\n");
+  start_from_reset();
+  constant_input = 1;
+  constant_i = 1;
+  apb(1, EQR_IQ_M0, 16384, NULL);
+  apb(1, EQR_IQ_M1, 16384u << 16, NULL);
+  apb(1, EQR_DISC_SHIFT(0), 18, NULL);
+  apb(1, EQR_ROT(0), 16384, NULL);
+  for (int k = 0; k < MAX_WINDOW; k++) write64((int)EQR_KERNEL(0, k), 32767);
+  apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+  run(4);
+
+  uint64_t program[] = {
+      EQR_F_OP(EQR_OP_SETREF) | EQR_F_BASE(2) | EQR_F_T(10),
+      measure(0, MAX_WINDOW),
+      EQR_F_OP(EQR_OP_HALT),
+  };
+  for (int i = 0; i < (int)(sizeof(program) / sizeof(program[0])); i++)
+    write64((int)EQR_PROG(i), program[i]);
+  apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+  run(MAX_WINDOW + 60);
+  constant_input = 0;
+
+  /* D = rnd(4 * 16 * 524287, 19) = 64, IQ = rnd(64 * 32767 * MAX_WINDOW, log2(MAX_WINDOW) + 18) */
+  uint64_t beat0, beat1, mask0;
+  int iq_tol, ideal_kind;
+  double ideal_i, ideal_q;
+  check(eqr_model_pop_record(&beat0, &beat1, &mask0, &iq_tol, &ideal_kind, &ideal_i, &ideal_q),
+        "record predicted");
+  check_value((int32_t)(beat1 & 0xFFFFFFFF), 8, "integrated I");
+  check_value((int32_t)(beat1 >> 32), 0, "integrated Q");
+  check(fabs(ideal_i - 16.0 * 4.0 * 32767.0 / 262144.0) < 1e-9 && fabs(ideal_q) < 1e-9,
+        "ideal IQ 7.9998 LSB");
 }
 
 static void send_peer(int data) {
@@ -422,6 +583,391 @@ static void test_link(void) {
   check_value(count, 2, "lost frames counted");
 }
 
+/* Sequencer timing and queue release */
+#define MARK_CHANNEL 7
+#define JUMP_TS 100
+
+static void load_words(const uint64_t *words, int count) {
+  for (int i = 0; i < count; i++) write64((int)EQR_PROG(i), words[i]);
+}
+
+/* Start the program and return the timestamp of the cycle in which the START write completes */
+static int64_t start_program(unsigned pc) {
+  apb(1, EQR_START_PC, pc, NULL);
+  int64_t start_ts = bench_ts - 1;
+  apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+  return start_ts;
+}
+
+/* Time of the first predicted trigger on a channel, -1 if none */
+static int64_t trigger_on(int channel) {
+  int64_t ts, found = -1;
+  int seen_channel, waveform, offset;
+  while (eqr_model_pop_trigger(&ts, &seen_channel, &waveform, &offset))
+    if (seen_channel == channel && found < 0) found = ts;
+  return found;
+}
+
+static uint32_t read_status(void) {
+  uint32_t status;
+  apb(0, EQR_STATUS, 0, &status);
+  return status;
+}
+
+static void check_abort(uint32_t status, unsigned cause, unsigned pc, const char *what) {
+  char text[160];
+  snprintf(text, sizeof(text), "%s: aborted, cause %u, PC %u (STATUS 0x%05x)", what, cause, pc, status);
+  check((status & 3) == EQR_STATE_ABORTED && ((status >> 4) & 15) == cause && ((status >> 8) & 0x3FF) == pc,
+        text);
+}
+
+static uint64_t op_word(unsigned op) { return EQR_F_OP(op); }
+
+static uint64_t trig_tref(int channel, int t) { return EQR_F_OP(EQR_OP_TRIG) | EQR_F_CHANNEL(channel) | EQR_F_T(t); }
+
+static uint64_t waituntil(int t) { return EQR_F_OP(EQR_OP_WAITUNTIL) | EQR_F_T(t); }
+
+static uint64_t setref_now(int t) { return EQR_F_OP(EQR_OP_SETREF) | EQR_F_BASE(2) | EQR_F_T(t); }
+
+static uint64_t set_reg(int reg, int imm) { return EQR_F_OP(EQR_OP_SET) | EQR_F_REG(reg) | EQR_F_IMM(imm); }
+
+static uint64_t wait_tone(int timeout, int target) {
+  return EQR_F_OP(EQR_OP_WAIT) | EQR_F_REG(0) | EQR_F_TONES(1) | EQR_F_TIMEOUT_TARGET(target) | EQR_F_T(timeout);
+}
+
+/* WAIT start and completion, BRANCH successor and minimum TRIG offset */
+struct wait_case {
+  int waituntil;
+  int value;
+  int offset;
+  int expect;
+  const char *title;
+};
+
+/* TREF is start + 13, the window's last ADC cycle start + 46 and its result is in the slot at start + 58 */
+static const struct wait_case wait_cases[] = {
+    {60, 0, 4, 78, "WAIT done at once, BRANCH falls through, TRIG at RTIME + 4"},
+    {60, 0, 3, -5, "WAIT done at once, BRANCH falls through, TRIG at RTIME + 3 is late"},
+    {60, 1, 5, 79, "WAIT done at once, BRANCH taken, TRIG at RTIME + 5"},
+    {60, 1, 4, -7, "WAIT done at once, BRANCH taken, TRIG at RTIME + 4 is late"},
+    {43, 1, 6, 64, "WAIT done 1 cycle after its start, TRIG at RTIME + 6"},
+    {42, 0, 5, 63, "WAIT done 2 cycles after its start, TRIG at RTIME + 5"},
+    {42, 0, 4, -5, "WAIT done 2 cycles after its start, TRIG at RTIME + 4 is late"},
+    {41, 1, 4, 62, "WAIT done 3 cycles after its start, TRIG at RTIME + 4"},
+    {40, 0, 3, 61, "WAIT done 4 cycles after its start, TRIG at RTIME + 3"},
+};
+
+static void test_wait_timing(void) {
+  printf("sequencer: WAIT and BRANCH successor timing\n");
+  for (int c = 0; c < (int)(sizeof(wait_cases) / sizeof(wait_cases[0])); c++) {
+    const struct wait_case *wc = &wait_cases[c];
+    start_from_reset();
+    load_calibration(0);
+    uint64_t program[] = {
+        setref_now(10),
+        measure(0, 32),
+        waituntil(wc->waituntil),
+        wait_tone(100, 9),
+        EQR_F_OP(EQR_OP_BRANCH) | EQR_F_VALUE(wc->value) | EQR_F_MASK(1) | EQR_F_POLICY_TARGET(9) |
+            EQR_F_TAKEN_TARGET(7),
+        trig_rtime(2, wc->offset),
+        op_word(EQR_OP_HALT),
+        trig_rtime(3, wc->offset),
+        op_word(EQR_OP_HALT),
+        EQR_F_OP(EQR_OP_IRQ) | EQR_F_CODE(0x7E),
+        op_word(EQR_OP_HALT),
+    };
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    int64_t start_ts = start_program(0);
+    run(120);
+
+    int channel = wc->value ? 3 : 2;
+    int64_t fired = trigger_on(channel);
+    uint32_t status = read_status();
+    char text[160];
+    if (wc->expect > 0) {
+      snprintf(text, sizeof(text), "%s: trigger at start + %d", wc->title, wc->expect);
+      check_value(fired - start_ts, wc->expect, text);
+      check_value(status & 3, EQR_STATE_HALTED, "program halted");
+    } else {
+      check(fired < 0, "no dependent trigger");
+      check_abort(status, EQR_ABORT_LATE, (unsigned)-wc->expect, wc->title);
+    }
+  }
+}
+
+/* Sixteen triggers 3 cycles apart from TREF + 40, then the TRIG under test */
+static int64_t queue_program(int last_t) {
+  uint64_t program[24];
+  int count = 0;
+  program[count++] = setref_now(0);
+  for (int entry = 0; entry < 16; entry++) program[count++] = trig_tref(1, 40 + 3 * entry);
+  program[count++] = trig_tref(2, last_t);
+  program[count++] = setref_now(0);
+  program[count++] = waituntil(100);
+  program[count++] = trig_tref(MARK_CHANNEL, 110);
+  program[count++] = op_word(EQR_OP_HALT);
+  load_words(program, count);
+  return start_program(0);
+}
+
+static void test_trigger_queue(void) {
+  printf("sequencer: trigger queue entry release\n");
+
+  /* TREF is start + 3 and the first queued trigger is due at start + 43 */
+  start_from_reset();
+  int64_t start_ts = queue_program(300);
+  run(200);
+  check_value(trigger_on(MARK_CHANNEL) - start_ts, 43 + 1 + 110, "stalled TRIG takes the entry at start + 43");
+
+  start_from_reset();
+  start_ts = queue_program(42);
+  run(200);
+  int64_t fired = trigger_on(2);
+  check_value(fired - start_ts, 45, "stalled TRIG for 2 cycles after the release is accepted");
+  check_value(read_status() & 3, EQR_STATE_HALTED, "program halted");
+
+  start_from_reset();
+  start_ts = queue_program(41);
+  run(200);
+  check(trigger_on(2) < 0, "stalled TRIG for 1 cycle after the release never leaves");
+  check_abort(read_status(), EQR_ABORT_LATE, 17, "stalled TRIG for 1 cycle after the release");
+}
+
+/* Four windows 40 cycles apart from TREF + 100, a WAITUNTIL and the fifth MEASURE */
+static void test_window_queue(void) {
+  printf("sequencer: window queue entry release\n");
+
+  /* TREF is start + 3, the oldest window's first sample is on the port at start + 105, it leaves
+     the queue at start + 106 and its entry is free at start + 107 */
+  static const int arrivals[] = {9, 105, 106, 107};
+  for (int c = 0; c < 4; c++) {
+    start_from_reset();
+    load_calibration(0);
+    uint64_t program[] = {
+        setref_now(0),
+        measure(100, 32),
+        measure(140, 32),
+        measure(180, 32),
+        measure(220, 32),
+        waituntil(arrivals[c] - 4),
+        measure(260, 32),
+        setref_now(0),
+        trig_tref(MARK_CHANNEL, 50),
+        op_word(EQR_OP_HALT),
+    };
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    int64_t start_ts = start_program(0);
+    run(400);
+    char text[160];
+    snprintf(text, sizeof(text), "fifth MEASURE reached at start + %d executes at start + 107", arrivals[c]);
+    check_value(trigger_on(MARK_CHANNEL) - start_ts, 107 + 1 + 50, text);
+  }
+}
+
+/* TIMEBASE abort address: straight code, a SEND, a JUMP bubble and a stalled WAITUNTIL */
+struct jump_case {
+  int abort_at;
+  unsigned pc;
+  int frames;
+  const char *title;
+};
+
+static const struct jump_case jump_cases[] = {
+    {2, 1, 0, "before the first instruction"},
+    {3, 1, 0, "on the first instruction"},
+    {5, 3, 1, "on a SEND, which is sent"},
+    {8, 8, 1, "in the bubble after a JUMP"},
+    {9, 8, 1, "on the JUMP target"},
+    {20, 9, 1, "on a stalled WAITUNTIL"},
+};
+
+static void test_timebase_pc(void) {
+  printf("sequencer: TIMEBASE abort address\n");
+  uint64_t program[] = {
+      op_word(EQR_OP_HALT),
+      set_reg(7, 1),
+      set_reg(7, 2),
+      EQR_F_OP(EQR_OP_SEND) | EQR_F_SEND_IMMEDIATE(1) | EQR_F_SEND_STATE(1),
+      set_reg(7, 3),
+      EQR_F_OP(EQR_OP_JUMP) | EQR_F_TARGET(8),
+      op_word(EQR_OP_HALT),
+      op_word(EQR_OP_HALT),
+      set_reg(7, 4),
+      waituntil(200),
+      op_word(EQR_OP_HALT),
+  };
+  for (int c = 0; c < (int)(sizeof(jump_cases) / sizeof(jump_cases[0])); c++) {
+    const struct jump_case *jc = &jump_cases[c];
+    start_from_reset();
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    apb(1, EQR_START_PC, 1, NULL);
+
+    /* The jump lands 2 cycles before the abort, counted from the cycle of the START write */
+    if (jc->abort_at == 2) {
+      bench_ts = JUMP_TS;
+      run(1);
+      apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+    } else if (jc->abort_at == 3) {
+      bench_ts = JUMP_TS;
+      apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+    } else {
+      apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+      run(jc->abort_at - 4);
+      bench_ts = JUMP_TS;
+    }
+    run(30);
+    check_abort(read_status(), EQR_ABORT_TIMEBASE, jc->pc, jc->title);
+    int64_t ts;
+    int frame, frames = 0;
+    while (eqr_model_pop_frame(&ts, &frame)) frames++;
+    check_value(frames, jc->frames, "frames sent");
+  }
+}
+
+/* TIMEBASE abort while a WAIT holds the execute stage, and on an instruction that aborts */
+static void test_timebase_wait(void) {
+  printf("sequencer: TIMEBASE abort at a WAIT and at an ORDER abort\n");
+  uint64_t program[] = {
+      setref_now(10),
+      measure(0, 32),
+      waituntil(42),
+      wait_tone(100, 9),
+      EQR_F_OP(EQR_OP_BRANCH) | EQR_F_MASK(1) | EQR_F_POLICY_TARGET(9) | EQR_F_TAKEN_TARGET(7),
+      trig_rtime(2, 5),
+      op_word(EQR_OP_HALT),
+      op_word(EQR_OP_HALT),
+      op_word(EQR_OP_HALT),
+      op_word(EQR_OP_HALT),
+  };
+
+  /* The joined WAIT completes at start + 58 and its successor enters at start + 61 */
+  static const int aborts[] = {58, 59, 60};
+  for (int c = 0; c < 3; c++) {
+    start_from_reset();
+    load_calibration(0);
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    start_program(0);
+    run(aborts[c] - 4);
+    bench_ts = JUMP_TS;
+    run(40);
+    char text[80];
+    snprintf(text, sizeof(text), "joined WAIT, abort at start + %d", aborts[c]);
+    check_abort(read_status(), EQR_ABORT_TIMEBASE, 3, text);
+  }
+
+  /* A WAIT that times out at start + 39 leaves the stage at start + 40, before its path at start + 41 */
+  start_from_reset();
+  load_calibration(0);
+  program[2] = waituntil(20);
+  program[3] = wait_tone(5, 9);
+  load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+  start_program(0);
+  run(40 - 4);
+  bench_ts = JUMP_TS;
+  run(40);
+  check_abort(read_status(), EQR_ABORT_TIMEBASE, 9, "between a WAIT timeout and its timeout path");
+
+  /* An abort in the timeout cycle itself still finds the WAIT */
+  start_from_reset();
+  load_calibration(0);
+  load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+  start_program(0);
+  run(39 - 4);
+  bench_ts = JUMP_TS;
+  run(40);
+  check_abort(read_status(), EQR_ABORT_TIMEBASE, 3, "in the cycle of a WAIT timeout");
+
+  /* The TRIG at the abort cycle aborts for ORDER itself */
+  start_from_reset();
+  uint64_t order[] = {setref_now(100), trig_tref(1, 50), set_reg(7, 0), trig_tref(2, 50), op_word(EQR_OP_HALT)};
+  load_words(order, 5);
+  start_program(0);
+  run(6 - 4);
+  bench_ts = JUMP_TS;
+  run(40);
+  check_abort(read_status(), EQR_ABORT_ORDER, 3, "ORDER abort in the cycle the jump takes effect");
+}
+
+/* TIMEBASE abort in the first cycle after the START write */
+static void test_timebase_at_start(void) {
+  printf("sequencer: TIMEBASE jump that takes effect right after START\n");
+  uint64_t program[] = {
+      op_word(EQR_OP_HALT),
+      trig_tref(MARK_CHANNEL, 20),
+      EQR_F_OP(EQR_OP_SEND) | EQR_F_SEND_IMMEDIATE(1) | EQR_F_SEND_STATE(1),
+      waituntil(40),
+      op_word(EQR_OP_HALT),
+  };
+  start_from_reset();
+  load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+  apb(1, EQR_START_PC, 1, NULL);
+
+  /* The jump lands 1 cycle before the START write completes, so its abort falls on START + 1 */
+  bench_ts = JUMP_TS;
+  run(2);
+  apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+  run(60);
+
+  /* TREF is the timestamp of START + 1, which is JUMP_TS + 2 */
+  check_value(trigger_on(MARK_CHANNEL), JUMP_TS + 2 + 20, "TRIG at TREF + 20 on the new timebase");
+  int64_t ts;
+  int frame, frames = 0;
+  int64_t frame_ts = -1;
+  while (eqr_model_pop_frame(&ts, &frame)) {
+    if (frames++ == 0) frame_ts = ts;
+  }
+  check_value(frames, 1, "frames sent");
+  check_value(frame_ts, JUMP_TS + 1 + 4 + 2, "SEND at START + 4 puts its frame out 2 cycles later");
+  uint32_t status = read_status();
+  check_value(status & 3, EQR_STATE_HALTED, "program halted, not aborted");
+  uint32_t count;
+  apb(0, (int)EQR_ERR(EQR_ERR_TIMEBASE), 0, &count);
+  check_value(count, 1, "timebase errors");
+  apb(0, (int)EQR_ERR(EQR_ERR_ABORTED), 0, &count);
+  check_value(count, 0, "aborts");
+}
+
+/* Triggers timed for the two cycles after a jump still leave */
+#define SKIP 10
+
+static void test_timebase_discard(void) {
+  printf("sequencer: trigger discard 2 cycles after a jump\n");
+
+  /* TREF is slot 0 (START + 3). The WAITUNTIL releases slot 21, where the clock jumps SKIP cycles
+     ahead to N = TREF + 21 + SKIP, and the discard falls on slot 23 */
+  uint64_t program[] = {
+      setref_now(0),
+      trig_tref(1, 22 + SKIP),
+      trig_tref(2, 25 + SKIP),
+      waituntil(20),
+      trig_tref(3, 23 + SKIP),
+      trig_tref(4, 24 + SKIP),
+      set_reg(7, 1),
+      op_word(EQR_OP_HALT),
+  };
+  start_from_reset();
+  load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+  int64_t start_ts = start_program(0);
+  int64_t tref = start_ts + 3;
+  run(22);
+  bench_ts = tref + 21 + SKIP;
+  run(40);
+
+  int64_t fired[5];
+  for (int channel = 1; channel <= 4; channel++) fired[channel] = -1;
+  int64_t ts;
+  int channel, waveform, offset;
+  while (eqr_model_pop_trigger(&ts, &channel, &waveform, &offset))
+    if (channel >= 1 && channel <= 4 && fired[channel] < 0) fired[channel] = ts;
+  int64_t jump = tref + 21 + SKIP;
+  check_value(fired[1], jump + 1, "queued trigger at N + 1 leaves");
+  check_value(fired[3], jump + 2, "trigger scheduled at the jump for N + 2 leaves");
+  check_value(fired[4], -1, "trigger scheduled after the jump for N + 3 is discarded");
+  check_value(fired[2], -1, "queued trigger at N + 4 is discarded");
+  check_abort(read_status(), EQR_ABORT_TIMEBASE, 6, "abort on the SET at slot 23");
+}
+
 static void test_registers(void) {
   printf("registers: read-back and bus errors\n");
   start_from_reset();
@@ -447,12 +993,21 @@ int main(void) {
   test_rounding();
   test_nco();
   test_correction();
+  test_precision_bound();
   test_discriminator();
   test_early();
   test_feedback(0);
   test_feedback(1);
   test_late_and_timeout();
+  test_resolution();
   test_link();
+  test_wait_timing();
+  test_trigger_queue();
+  test_window_queue();
+  test_timebase_pc();
+  test_timebase_wait();
+  test_timebase_at_start();
+  test_timebase_discard();
   test_registers();
   eqr_model_report();
   printf("%d passed, %d failed\n", passed, failed);
