@@ -1,7 +1,10 @@
 # Booth multipliers
 
-# Bring the design to the point where the coarse script would run booth
-yosys proc
+# Bring the design to the point where the coarse script would run booth. Run
+# proc without ROM inference so that the NCO quarter-wave tables stay logic,
+# because the flow counts each one as a 9,472-bit memory and stops on
+# SYNTH_MEMORY_MAX_BITS, which must keep guarding the RAM arrays.
+yosys proc -norom
 yosys opt_expr
 yosys opt_clean
 yosys opt -nodffe -nosdff
