@@ -21,7 +21,7 @@ export VERILOG_DEFINES = -DEQR_SRAM_MACROS \
                          -DEQR_NUM_PEERS=$(EQR_NUM_PEERS)
 export SDC_FILE = $(EQR_ROOT)/syn/constraints.sdc
 
-# Synthesis. Multipliers are Booth-mapped by syn/booth.tcl before the first coarse
+# Synthesis. Multipliers are Booth-mapped by syn/canonicalize.tcl before the first coarse
 # pass. SYNTH_ARGS = -noabc -booth does not do it in hierarchical mode, because
 # that pass runs alumacc without SYNTH_ARGS and booth later maps only the few
 # products left alone in a $macc (6 of 16 in one NCO). Wrapped operators would
@@ -29,7 +29,7 @@ export SDC_FILE = $(EQR_ROOT)/syn/constraints.sdc
 # loses the per-unit cell counts.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_CANONICALIZE_TCL = $(EQR_ROOT)/syn/booth.tcl
+export SYNTH_CANONICALIZE_TCL = $(EQR_ROOT)/syn/canonicalize.tcl
 export SYNTH_HIERARCHICAL = 1
 export TMPDIR = /tmp
 

@@ -1,10 +1,14 @@
-# Booth multipliers
+# Constant tables and Booth multipliers
 
-# Bring the design to the point where the coarse script would run booth. Run
-# proc without ROM inference so that the NCO quarter-wave tables stay logic,
-# because the flow counts each one as a 9,472-bit memory and stops on
-# SYNTH_MEMORY_MAX_BITS, which must keep guarding the RAM arrays.
-yosys proc -norom
+# Bring the design to the point where the coarse script would run booth
+yosys proc
+
+# Map constant tables to logic. The front end turns each NCO quarter-wave table
+# into a 9,472-bit ROM, and the flow would stop on SYNTH_MEMORY_MAX_BITS, which
+# must keep guarding the RAM arrays that have write ports.
+yosys memory_collect
+yosys memory_map t:\$mem_v2 r:WR_PORTS=0 %i
+
 yosys opt_expr
 yosys opt_clean
 yosys opt -nodffe -nosdff
