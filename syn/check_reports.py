@@ -42,7 +42,7 @@ def number(text, what):
 
 
 def unit_of(pin):
-    parts = re.split(r"[/.]", pin)
+    parts = re.split(r"[/.]", pin.replace("\\", ""))
     return parts[0] if len(parts) > 1 else "top"
 
 
@@ -79,7 +79,7 @@ def main():
         fields = line.split()
         if len(fields) != 5:
             fail(f"bad multiplier line {line}")
-        source = fields[1].split(".")[0]
+        source = re.sub(r"\.\d+-.*$", "", fields[1])
         key = (source, fields[2], fields[3], fields[4])
         multipliers[key] = multipliers.get(key, 0) + 1
     print(f"\nBooth-mapped multipliers: {sum(multipliers.values())}")

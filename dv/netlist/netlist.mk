@@ -42,7 +42,8 @@ netlist-reset-%: netlist-present-%
 
 # One top-level scenario in Verilator. Every RTL module that the netlist defines
 # is dropped from the file list, and so is the unit's bound checker, which reads
-# signals that synthesis renames.
+# signals that synthesis renames. The SRAM models truncate one parameter, which
+# Verilator would stop on.
 netlist-top-%: netlist-present-%
 	@mkdir -p $(NETLIST_BUILD)
 	@python3 dv/netlist/cell_models.py $(CELL_VERILOG)/sg13g2_stdcell.v $(CELL_VERILOG)/sg13g2_udp.v \
@@ -53,6 +54,8 @@ netlist-top-%: netlist-present-%
 	@echo "$(call netlist_file,$*)" >> $(NETLIST_BUILD)/$*_top.f
 	@echo "$(abspath $(NETLIST_BUILD))/sg13g2_cells.v" >> $(NETLIST_BUILD)/$*_top.f
 	@for model in $(call sram_models,$(call netlist_file,$*)); do echo $$model >> $(NETLIST_BUILD)/$*_top.f; done
+	@printf '`verilator_config\nlint_off -rule WIDTHTRUNC -file "$(SRAM_VERILOG)/*"\n' > $(NETLIST_BUILD)/sram_models.vlt
+	@echo "$(abspath $(NETLIST_BUILD))/sram_models.vlt" >> $(NETLIST_BUILD)/$*_top.f
 	@grep -v -x "rtl/sva/$*_sva.sv" $(SVA_F) > $(NETLIST_BUILD)/$*_sva.f
 	@echo "netlist: top-level scenario $(NETLIST_SCENARIO_$*) with the $* netlist"
 	@$(MAKE) --no-print-directory tb-test $(NETLIST_SIZE) TB_DIR=$(NETLIST_BUILD)/tb_$* VERILATOR="verilator +define+FUNCTIONAL" \
