@@ -156,3 +156,163 @@ the width needs.
    * - Record FIFO
      - ``eqr_ram_2p``
      - 256 x 64
+
+Synthesis results
+-----------------
+
+You synthesize and time a build with ``make synth``. It runs the OpenROAD flow
+scripts with ``syn/config.mk`` and ``syn/constraints.sdc``, times the netlist at
+the slow and fast corners with ``syn/sta.tcl`` and prints the reports through
+``syn/check_reports.py``, which fails on a missing or unparsed section. Without
+arguments it synthesizes the full default build. A smaller run names its
+variant, top and size, for example::
+
+   make synth SYN_VARIANT=t1_eqr_integrator EQR_TOP=eqr_integrator EQR_NUM_TONES=1
+
+Synthesis is hierarchical, so the reports count cells per unit. Every
+multiplier is Booth-encoded before the first coarse pass of the flow, and the
+operand widths of each one are written to ``synth_multipliers.txt`` beside the
+other reports. Adders use the Kogge-Stone carry lookahead of the flow. The NCO
+quarter-wave tables are mapped to logic at the same point, because the flow
+would otherwise count them as memories.
+
+Timing before placement covers data pins only, with ideal clocks and no
+wiring. A register with a large fanout therefore shows a slow clock-to-output
+that placement will buffer, and hold is left negative until clock tree
+synthesis repairs it. Each port has the same budget as its neighbour on the die
+(5.0 ns of input and output delay at most, 0.5 ns and -0.2 ns at least).
+
+The runs below were made with ``make synth`` and the variant named in the
+first column. Unit runs use the default build (8 tones, MAX_WINDOW 256,
+7 peers) unless the variant starts with ``t1_``, which is one tone. Area
+includes the SRAM macros. The full default build has not been measured yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Cells
+     - Macros
+     - Area (um2)
+     - Setup slow (ns)
+     - Hold slow (ns)
+     - Setup fast (ns)
+     - Hold fast (ns)
+   * - ``t1_eqr_integrator``
+     - 15,737
+     - 2 x 1P 256x64
+     - 356,425
+     - 0.030
+     - -0.497
+     - 2.259
+     - -0.082
+   * - ``t1_eqr_discriminator``
+     - 70,523
+     - none
+     - 803,079
+     - -6.042
+     - 0.075
+     - 1.981
+     - -0.082
+   * - ``seq`` (``eqr_sequencer``)
+     - 45,074
+     - 1 x 1P 1024x64
+     - 823,446
+     - -0.857
+     - -0.508
+     - 1.159
+     - -0.086
+   * - ``eqr_stream``
+     - 14,852
+     - 6 x 2P 256x32
+     - 978,213
+     - 5.651
+     - -0.705
+     - 6.733
+     - -0.256
+
+The multipliers of one tone, as listed by the runs above, are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Count
+     - Operands
+     - Product
+     - Source
+   * - Integrator
+     - 4
+     - 16 x 20
+     - 36
+     - ``eqr_integ_lane.sv`` line 99 to 102
+   * - Discriminator, rotation
+     - 4
+     - 16 x 19
+     - 35
+     - ``eqr_disc_lane.sv`` line 233 to 236
+   * - Discriminator, boundaries
+     - 6
+     - 16 x 20
+     - 36
+     - ``eqr_disc_lane.sv`` line 280 and 281
+   * - Discriminator, radius
+     - 2
+     - 20 x 20
+     - 40
+     - ``eqr_disc_lane.sv`` line 290 and 291
+
+The worst setup paths at the slow corner are these.
+
+* Discriminator: ``u_s10`` to ``distance_s11`` (boundary products and sum) at
+  -6.042 ns, with 192 failing endpoints. Of its 18.34 ns, 5.06 ns is the
+  clock-to-output of ``u_s10`` into the unbuffered operand fanout of three
+  Booth multipliers and a square, so the path still fails by about 1 ns once
+  that net is buffered.
+* Sequencer: ``link_seq_head_i`` through ``u_peer`` into the trigger queue
+  (``entry_time_q``) at -0.857 ns, with 1,314 failing endpoints.
+* Stream: ``m_axis_tready`` into the capture register ``ram_sample_s5`` at
+  5.651 ns. No path from ``m_axis_tready`` reaches an SRAM macro pin.
+
+Netlist test
+~~~~~~~~~~~~
+
+You run ``make netlist-test`` after ``make pnr``. It reads the synthesized
+netlist of every laid-out unit from the layout build folder (``NETLIST_WORK``
+selects another one) and fails if a netlist is missing. Netlists are never
+committed.
+
+For each unit, an Icarus testbench in ``dv/netlist`` loads the netlist with the
+SG13G2 cell and SRAM models and ``-gno-specify``, so every register starts at
+X. It holds reset for four cycles with the valid inputs low and every payload
+input unknown, and checks that every control output (valid, done, tlast and the
+error increments) is 0 or 1 in reset and in each cycle after it. The link
+testbench then sends and receives frames whose CRCs it computes from the frame
+format in the Result link section of the interface specification, and checks
+sequence numbers, marks, arrival times and error counts.
+
+The top-level testbench then runs one scenario with the unit's netlist in place
+of its RTL (``link_exchange`` for the link, ``backpressure`` for the stream).
+Verilator ignores specify blocks and evaluates sequential UDPs as logic, which
+lets a counter advance twice on one edge. ``dv/netlist/cell_models.py``
+therefore writes a copy of the cell models into the build folder in which the
+timing-check inputs are tied to their pins and the four sequential UDPs are
+registers with nonblocking assignments.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Reset from X and directed test (Icarus)
+     - Top-level scenario (Verilator)
+   * - ``eqr_link``
+     - passed, 401 checks
+     - ``link_exchange`` passed
+   * - ``eqr_stream``
+     - passed, 326 checks
+     - ``backpressure`` passed
+
+The link netlist in this table comes from the layout run of the default build.
+That run had not synthesized the stream yet, so the stream netlist comes from
+``make synth SYN_VARIANT=eqr_stream EQR_TOP=eqr_stream``, which writes it to the
+same place.
