@@ -1,6 +1,6 @@
 # Constant tables and Booth multipliers
 
-# Bring the design to the point where the coarse script would run booth
+# Turn processes into cells
 yosys proc
 
 # Map constant tables to logic. The front end turns each NCO quarter-wave table
@@ -9,6 +9,7 @@ yosys proc
 yosys memory_collect
 yosys memory_map t:\$mem_v2 r:WR_PORTS=0 %i
 
+# Reduce widths as the coarse script does before booth
 yosys opt_expr
 yosys opt_clean
 yosys opt -nodffe -nosdff

@@ -15,6 +15,7 @@ NETLIST_SCENARIO_eqr_link := link_exchange
 NETLIST_SCENARIO_eqr_stream := backpressure
 
 netlist_file = $(NETLIST_WORK)/$(1)/results/ihp-sg13g2/eqr/$(1)/1_2_yosys.v
+
 # SRAM macros that a netlist uses, with their functional cores
 sram_macros = $(sort $(shell grep -s -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(1)))
 sram_models = $(if $(call sram_macros,$(1)),$(foreach macro,$(call sram_macros,$(1)),$(SRAM_VERILOG)/$(macro).v) \
