@@ -198,6 +198,14 @@ includes the SRAM macros. The full default build has not been measured yet.
      - Hold slow (ns)
      - Setup fast (ns)
      - Hold fast (ns)
+   * - ``t1_eqr_demod``
+     - 151,231
+     - none
+     - 1,704,043
+     - -2.845
+     - 0.066
+     - 3.132
+     - -0.086
    * - ``t1_eqr_integrator``
      - 15,737
      - 2 x 1P 256x64
@@ -241,6 +249,21 @@ The multipliers of one tone, as listed by the runs above, are these.
      - Operands
      - Product
      - Source
+   * - Mixer
+     - 16
+     - 17 x 20
+     - 37
+     - ``eqr_demod.sv`` line 52
+   * - NCO, correction
+     - 8
+     - 17 x 15
+     - 32
+     - ``eqr_nco.sv`` line 180 and 181
+   * - NCO, phase
+     - 5
+     - 30 x 15, 15 x 15, 32 x 4 (two) and 32 x 3
+     - 30, 15, 32 and 31
+     - ``eqr_nco.sv`` line 71, 72 and 77
    * - Integrator
      - 4
      - 16 x 20
@@ -262,7 +285,18 @@ The multipliers of one tone, as listed by the runs above, are these.
      - 40
      - ``eqr_disc_lane.sv`` line 290 and 291
 
-The worst setup paths at the slow corner are these.
+Every product is Booth-encoded except the 32 x 3 one, which is below the
+4 x 4 operand size that Booth encoding takes and has a constant operand.
+
+In ``t1_eqr_demod`` the NCO takes 34,928 cells and its eight quarter-wave
+tables 1,882 cells each, and the mixer and masked sum take the other 101,247.
+
+The worst setup paths at the slow corner are these. A path that starts at a
+unit input carries the full 5.0 ns input delay, although at the top the same
+path starts at a register.
+
+* Demodulator: ``acq_demod_lanes_s4_i`` through a lane product into
+  ``demod_prod_s5`` at -2.845 ns, with 212 failing endpoints.
 
 * Discriminator: ``u_s10`` to ``distance_s11`` (boundary products and sum) at
   -6.042 ns, with 192 failing endpoints. Of its 18.34 ns, 5.06 ns is the

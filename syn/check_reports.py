@@ -70,7 +70,7 @@ def main():
         fail("no top module area in synth_stat.txt")
     design, chip_area = areas[-1][0], number(areas[-1][1], "chip area")
 
-    # Booth-mapped multipliers
+    # Multipliers
     listing = reports / "synth_multipliers.txt"
     if not listing.is_file():
         fail(f"{listing} is missing")
@@ -82,7 +82,7 @@ def main():
         source = re.sub(r"\.\d+-.*$", "", fields[1])
         key = (source, fields[2], fields[3], fields[4])
         multipliers[key] = multipliers.get(key, 0) + 1
-    print(f"\nBooth-mapped multipliers: {sum(multipliers.values())}")
+    print(f"\nMultipliers: {sum(multipliers.values())}, Booth-encoded from 4 x 4 operand bits up")
     print(f"  {'count':>5} {'operands':<9} {'product':>7} {'sign':<9} source")
     for (source, operands, product, sign), count in sorted(multipliers.items()):
         print(f"  {count:>5} {operands:<9} {product:>7} {sign:<9} {source}")
