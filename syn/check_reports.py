@@ -7,7 +7,6 @@ from pathlib import Path
 
 SHOWN_PATHS = 10
 STAGE = re.compile(r"_s(\d+)(?![0-9A-Za-z])")
-BIT = re.compile(r"\[\d+\]")
 
 
 def fail(message):
@@ -43,7 +42,7 @@ def number(text, what):
 
 
 def unit_of(pin):
-    parts = re.split(r"[/.]", pin)
+    parts = re.split(r"[/.]", pin.replace("\\", ""))
     return parts[0] if len(parts) > 1 else "top"
 
 
@@ -70,6 +69,23 @@ def main():
     if not areas:
         fail("no top module area in synth_stat.txt")
     design, chip_area = areas[-1][0], number(areas[-1][1], "chip area")
+
+    # Multipliers
+    listing = reports / "synth_multipliers.txt"
+    if not listing.is_file():
+        fail(f"{listing} is missing")
+    multipliers = {}
+    for line in listing.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 5:
+            fail(f"bad multiplier line {line}")
+        source = re.sub(r"\.\d+-.*$", "", fields[1])
+        key = (source, fields[2], fields[3], fields[4])
+        multipliers[key] = multipliers.get(key, 0) + 1
+    print(f"\nMultipliers: {sum(multipliers.values())}, Booth-encoded from 4 x 4 operand bits up")
+    print(f"  {'count':>5} {'operands':<9} {'product':>7} {'sign':<9} source")
+    for (source, operands, product, sign), count in sorted(multipliers.items()):
+        print(f"  {count:>5} {operands:<9} {product:>7} {sign:<9} {source}")
 
     sections = read_sections(reports / "eqr_sta.rpt")
 
@@ -121,21 +137,28 @@ def main():
                   f"{failing} failing endpoints")
             if check == "hold":
                 continue
-            # Show the worst path of each register pair, bit indices dropped
+            # Show the worst paths, one per endpoint
             print(f"  {'slack':>8} {'unit':<16} {'stage':<6} start -> end")
-            shown = set()
-            for fields in paths:
+            for fields in paths[:SHOWN_PATHS]:
                 if len(fields) != 3:
                     fail(f"bad path line {' '.join(fields)}")
                 slack = number(fields[0], "slack")
                 start, end = fields[1], fields[2]
-                pair = (BIT.sub("", start), BIT.sub("", end))
-                if pair in shown:
-                    continue
-                shown.add(pair)
                 print(f"  {slack:>8.3f} {unit_of(end):<16} {stage_of(end):<6} {start} -> {end}")
-                if len(shown) == SHOWN_PATHS:
-                    break
+
+    # Stream sink ready, timed from its input delay
+    ready = section(sections, "tready slow")
+    if ready:
+        if len(ready[0]) != 3:
+            fail(f"bad tready line {' '.join(ready[0])}")
+        slack = number(ready[0][0], "tready slack")
+        print(f"\nWorst setup slack from m_axis_tready at the slow corner: {slack:.3f} ns to {ready[0][2]}")
+        macro_pins = [fields for fields in ready if len(fields) == 3 and "u_sram/" in fields[2]]
+        if macro_pins:
+            slack = number(macro_pins[0][0], "tready slack")
+            print(f"Worst to an SRAM macro pin: {slack:.3f} ns to {macro_pins[0][2]}")
+    else:
+        print("\nNo m_axis_tready port in this run")
 
     print("\ncheck_reports: all sections present and parsed")
 
