@@ -65,9 +65,12 @@ def main():
     stat = reports / "synth_stat.txt"
     if not stat.is_file():
         fail(f"{stat} is missing")
+    # A design of one module has no top module line, only its own
     areas = re.findall(r"Chip area for top module '\\?([^']+)':\s*(\S+)", stat.read_text())
     if not areas:
-        fail("no top module area in synth_stat.txt")
+        areas = re.findall(r"Chip area for module '\\?([^']+)':\s*(\S+)", stat.read_text())
+        if len(areas) != 1:
+            fail("no top module area in synth_stat.txt")
     design, chip_area = areas[-1][0], number(areas[-1][1], "chip area")
 
     # Multipliers
