@@ -327,8 +327,9 @@ sequence numbers, marks, arrival times and error counts.
 
 The top-level testbench then runs one scenario with the unit's netlist in place
 of its RTL (``link_exchange`` for the link, ``backpressure`` for the stream).
-Verilator ignores specify blocks and evaluates sequential UDPs as logic, which
-lets a counter advance twice on one edge. ``dv/netlist/cell_models.py``
+Verilator ignores specify blocks, and it does not give sequential UDPs the
+timing of nonblocking assignments, so the link netlist advanced a counter twice
+on one edge. ``dv/netlist/cell_models.py``
 therefore writes a copy of the cell models into the build folder in which the
 timing-check inputs are tied to their pins and the four sequential UDPs are
 registers with nonblocking assignments.

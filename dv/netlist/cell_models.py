@@ -10,10 +10,10 @@ DELAYED = re.compile(r"^\s*wire\s+([^;]*\bdelayed_[^;]*);", re.M)
 INSTANCE = re.compile(r"^(\s*)(ihp_\w+)\s*\(", re.M)
 COMBINATIONAL = re.compile(r"^primitive (ihp_mux\w*).*?^endprimitive", re.S | re.M)
 
-# Verilator evaluates a sequential UDP as combinational logic, so a register
-# chain shifts through on one edge. These modules replace the sequential UDPs
-# that the cells use with nonblocking registers. Set wins over reset, as in the
-# tables they replace.
+# Verilator does not give sequential UDPs the timing of nonblocking assignments,
+# and the link netlist then advanced a counter twice on one edge. These modules
+# replace the sequential UDPs that the cells use with nonblocking registers. Set
+# wins over reset, as in the tables they replace.
 SEQUENTIAL = """
 module ihp_dff_r (output reg q, input v, input clk, input d, input r, input xcr);
   always @(posedge clk or posedge r) begin
