@@ -124,24 +124,44 @@ times out or stays undecided is a failure.
      - Result
    * - ``link_rxq``
      - receive queue order, no loss or duplicate, marks after CRC and overflow
-       drops, a good frame at the head 2 cycles after the port
+       drops, a good frame at the head 2 cycles after the port. SVA
+       counterparts in ``eqr_link_sva``: ``head_valid_as_occupancy``,
+       ``frame_at_head_in_arrival_order``, ``drop_marks_next_frame``,
+       ``visible_two_cycles_after_port`` and the invariants ``helper_count``,
+       ``helper_pointers``, ``helper_port``, ``helper_base`` and
+       ``helper_watch``
      - smtbmc yices, k-induction
      - unbounded, passes
    * - ``seq_results``
      - a WAIT is clean only on a result with its own full shot id written after
-       the latest MEASURE; a slot of another id reports LOST
+       the latest MEASURE, and a slot of another id reports LOST. SVA
+       counterparts in ``eqr_sequencer_sva``: ``wait_ready_as_slot_rules``,
+       ``newer_slot_reports_lost``, ``clean_only_on_own_result`` and, for the
+       assumption of one outcome per window, ``one_outcome_per_window``
      - abc pdr
      - unbounded, passes
    * - ``seq_wait``
      - a WAIT never waits past its timeout, a result at the timeout wins, the
-       timeout path executes exactly t + 2 cycles after the WAIT started
+       timeout path executes t + 2 cycles after the WAIT started, RTIME is no
+       earlier than 4 cycles after the start, and a timeout clears the bits and
+       sets the flag. SVA counterparts in ``eqr_sequencer_sva``:
+       ``wait_within_timeout``, ``result_wins_over_timeout``,
+       ``complete_only_when_ready``, ``timeout_path_at_t_plus_2``,
+       ``rtime_at_completion``, ``timeout_sets_flag_and_rtime``, the
+       invariants ``helper_wait_count``, ``helper_instance``,
+       ``helper_timeout_fetch`` and ``helper_completed``, and for the
+       assumption on host access ``no_program_access_while_running``
      - smtbmc yices, k-induction
      - unbounded, passes
    * - ``stream_records``
      - one record per enabled tone per armed shot, in shot and tone order,
        null records with their cause, each IQ beat from its own result, the
        shot reported done after its last beat, and no record held back more
-       than 2 cycles once its result or null window is in
+       than 2 cycles once its result or null window is in. SVA counterparts in
+       ``eqr_stream_sva``: ``header_for_ready_shot``,
+       ``header_in_shot_and_tone_order``, ``null_header_fields``,
+       ``iq_beat_from_own_result``, ``shot_done_after_last_beat`` and
+       ``records_within_bound``
      - smtbmc bitwuzla, bounded
      - bounded at depth 11, passes. One shot of both tones needs 9 steps from
        reset to its ``shot_done`` (``stream_records_reach``), and the two
@@ -151,12 +171,23 @@ times out or stays undecided is a failure.
        depth and are checked in simulation only.
    * - ``stream_records_reach``
      - a shot of both tones reaches ``shot_done`` within 9 steps of reset, so
-       that the depth of ``stream_records`` holds a whole shot
+       that the depth of ``stream_records`` holds a whole shot. SVA
+       counterpart: the cover ``whole_shot_done`` in ``eqr_stream_sva``
      - smtbmc bitwuzla, cover
      - cover reached in step 8, passes
 
 Each proved property is also written as concurrent SVA in the unit's bound
-checker, so it runs in every simulation.
+checker, so it runs in every simulation. The checkers keep their own reference
+state for this, including the induction invariants (``helper_*``) that tie the
+design to the reference queue or WAIT count of a harness. A harness follows one
+watched frame, while ``helper_watch`` in the checker compares every queued
+frame. The assumptions of ``seq_results`` and ``seq_wait`` on the neighbouring
+units are asserted in the checker as well, so a simulation shows whether they
+hold. The assumptions of ``stream_records`` are narrower than the design allows
+(results only for the oldest unresolved shot, a fixed first shot id), because
+they keep the bounded run small. They have no simulation counterpart, and the
+record order under the full input range is checked by the checker properties
+named above.
 
 Mutant results
 --------------

@@ -132,7 +132,7 @@ module eqr_link_sva
 
       localparam int MODEL_PTR_W = $clog2(RXQ_DEPTH);
 
-      model_entry_t                   model_entry_q[RXQ_DEPTH];
+      model_entry_t                   model_entry_q        [RXQ_DEPTH];
       logic         [MODEL_PTR_W-1:0] model_read_q;
       logic         [    COUNT_W-1:0] model_count_q;
       logic                           model_port_valid_q;
@@ -153,8 +153,9 @@ module eqr_link_sva
       model_entry_t                   model_head;
 
       assign model_taken = model_port_valid_q && peer_en[p];
-      assign model_good = model_taken
-          && (model_port_frame_q[7:0] == crc8(model_port_frame_q[FRAME_W-1:8]));
+      assign model_good = model_taken && (model_port_frame_q[7:0] == crc8(
+          model_port_frame_q[FRAME_W-1:8]
+      ));
       assign model_flush = tb_jump || !peer_en[p];
       assign model_pop = pop[p] && (model_count_q != '0) && !model_flush;
       assign model_push = model_good && (model_flush || model_pop || (model_count_q != RXQ_FULL));
@@ -233,6 +234,88 @@ module eqr_link_sva
       assert property (@(posedge clk) disable iff (!checking_q)
         head[p].valid |-> (head[p].loss == model_head.loss)
           && (head[p].crc_mark == model_head.crc_mark));
+
+      // Note a good frame that enters an empty queue, also in a flush or as the last frame leaves.
+      // The note is a reset register rather than a |=> so that a reset between the two cycles
+      // ends the check.
+      logic            into_empty_q;
+      logic [TS_W-1:0] into_empty_time_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          into_empty_q      <= 1'b0;
+          into_empty_time_q <= '0;
+        end else begin
+          into_empty_q <= model_push && (model_flush || (model_count_q == COUNT_W'(model_pop)));
+          into_empty_time_q <= model_port_time_q;
+        end
+      end
+
+      visible_two_cycles_after_port :
+      assert property (@(posedge clk) disable iff (!checking_q)
+        into_empty_q |-> head[p].valid && (head[p].arrival == into_empty_time_q));
+
+      // Tie the port state to the reference queue, as the induction invariants of the proof do.
+      // The queue state is read upwards by name because its generate block exists only with peers.
+      logic         [MODEL_PTR_W-1:0] queue_write;
+      logic         [MODEL_PTR_W-1:0] queue_read;
+      logic                           port_valid;
+      logic         [    FRAME_W-1:0] port_frame;
+      logic         [       TS_W-1:0] port_time;
+      logic                           base_valid;
+      logic         [  LINKSEQ_W-1:0] last_seq;
+      logic                           crc_pending;
+      logic                           loss_pending;
+      model_entry_t [  RXQ_DEPTH-1:0] queue_entry;
+      logic         [  RXQ_DEPTH-1:0] entry_matches;
+
+      assign queue_write = eqr_link.gen_rx.gen_port[p].write_ptr_q;
+      assign queue_read = eqr_link.gen_rx.gen_port[p].read_ptr_q;
+      assign port_valid = eqr_link.gen_rx.gen_port[p].in_valid_q;
+      assign port_frame = eqr_link.gen_rx.gen_port[p].in_frame_q;
+      assign port_time = eqr_link.gen_rx.gen_port[p].in_arrival_q;
+      assign base_valid = eqr_link.gen_rx.gen_port[p].base_valid_q;
+      assign last_seq = eqr_link.gen_rx.gen_port[p].last_seq_q;
+      assign crc_pending = eqr_link.gen_rx.gen_port[p].crc_pending_q;
+      assign loss_pending = eqr_link.gen_rx.gen_port[p].loss_pending_q;
+
+      // Compare every queued frame with its reference at the same distance from the head
+      always_comb begin
+        for (int offset = 0; offset < RXQ_DEPTH; offset++) begin
+          automatic logic [MODEL_PTR_W-1:0] index = MODEL_PTR_W'(queue_read + offset);
+          queue_entry[offset].seq = eqr_link.gen_rx.gen_port[p].entry_q[index].seq;
+          queue_entry[offset].payload = {
+            eqr_link.gen_rx.gen_port[p].entry_q[index].state,
+            eqr_link.gen_rx.gen_port[p].entry_q[index].flagged
+          };
+          queue_entry[offset].loss = eqr_link.gen_rx.gen_port[p].entry_q[index].loss;
+          queue_entry[offset].crc_mark = eqr_link.gen_rx.gen_port[p].entry_q[index].crc_mark;
+          queue_entry[offset].arrival = eqr_link.gen_rx.gen_port[p].entry_q[index].arrival;
+          entry_matches[offset] = (32'(offset) >= 32'(model_count_q))
+              || (queue_entry[offset] == model_entry_q[MODEL_PTR_W'(model_read_q + offset)]);
+        end
+      end
+
+      helper_count :
+      assert property (@(posedge clk) disable iff (!checking_q)
+        (rxq_count[p] == model_count_q) && (model_count_q <= RXQ_FULL));
+
+      helper_pointers :
+      assert property (@(posedge clk) disable iff (!checking_q)
+        MODEL_PTR_W'(queue_write - queue_read) == MODEL_PTR_W'(model_count_q));
+
+      helper_port :
+      assert property (@(posedge clk) disable iff (!checking_q)
+        (port_valid == model_port_valid_q) && (!model_port_valid_q
+          || ((port_frame == model_port_frame_q) && (port_time == model_port_time_q))));
+
+      helper_base :
+      assert property (@(posedge clk) disable iff (!checking_q)
+        (base_valid == model_base_q) && (crc_pending == model_crc_pending_q)
+          && (loss_pending == model_loss_pending_q) && (!model_base_q || (last_seq == model_last_seq_q)));
+
+      helper_watch :
+      assert property (@(posedge clk) disable iff (!checking_q) entry_matches == '1);
 
       queue_full_reached :
       cover property (@(posedge clk) disable iff (!checking_q) rxq_count[p] == RXQ_FULL);

@@ -11,6 +11,8 @@ module eqr_sequencer_sva
     input logic                         stop,
     input logic                         wait_hold,
     input logic                         wait_done_q,
+    input logic                         wait_started_q,
+    input logic        [    TOFF_W-1:0] wait_count_q,
     input logic        [    TOFF_W-1:0] wait_elapsed,
     input logic        [    TOFF_W-1:0] wait_timeout,
     input logic                         buffer_load,
@@ -40,6 +42,7 @@ module eqr_sequencer_sva
     input logic                      ir_valid,
     input logic      [  INSTR_W-1:0] ir,
     input logic      [     PC_W-1:0] ir_pc,
+    input logic      [     PC_W-1:0] fetch_pc,
     input logic                      ir_hold,
     input logic                      leave,
     input logic                      wait_complete,
@@ -87,6 +90,7 @@ module eqr_sequencer_sva
   assert property (@(posedge clk) disable iff (!checks_on_q) shot_credits_q <= 4'(SHOT_CREDITS));
 
   // No host access to the program while running
+  no_program_access_while_running :
   assert property (@(posedge clk) disable iff (!checks_on_q) host_prog_valid |-> !running);
 
   // Readout notice only with a trigger on the port
@@ -171,6 +175,36 @@ module eqr_sequencer_sva
     timeout_due ##1 !leave |=> leave || (ir_valid && (ir_pc == $past(
       ir[29:20], 2
   ))));
+
+  // Tie the WAIT state to the cycle count, as the induction invariants of the proof do
+  helper_wait_count :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    pending_q |-> wait_started_q && ({1'b0, wait_count_q} == age_q) && !wait_done_q);
+
+  helper_instance :
+  assert property (@(posedge clk) disable iff (!checks_on_q) instance_q == wait_started_q);
+
+  // Hold the timeout target in a reset register, so that a reset after the timeout ends the check
+  logic            timeout_q;
+  logic [PC_W-1:0] target_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_q <= 1'b0;
+      target_q  <= '0;
+    end else begin
+      timeout_q <= timeout_due;
+      target_q  <= ir[29:20];
+    end
+  end
+
+  helper_timeout_fetch :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    timeout_q |-> !ir_valid && running && (fetch_pc == target_q));
+
+  helper_completed :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    in_wait && instance_q && !pending_q |-> wait_done_q);
 
   wait_timed_out :
   cover property (@(posedge clk) disable iff (!checks_on_q) timeout_due);
@@ -312,6 +346,11 @@ module eqr_sequencer_sva
       end
     end
 
+    // The result slot proof assumes this of the front and the discriminator
+    one_outcome_per_window :
+    assert property (@(posedge clk) disable iff (!checks_on_q)
+      result[tone].valid && null_tone |-> result[tone].shot != null_event.tag.shot);
+
     wait_ready_as_slot_rules :
     assert property (@(posedge clk) disable iff (!checks_on_q) tones_ready[tone] == expect_ready);
 
@@ -334,6 +373,8 @@ bind eqr_sequencer eqr_sequencer_sva u_sequencer_sva (
     .stop(stop),
     .wait_hold(u_wait.wait_hold),
     .wait_done_q(u_wait.wait_done_q),
+    .wait_started_q(u_wait.wait_started_q),
+    .wait_count_q(u_wait.wait_count_q),
     .wait_elapsed(u_wait.wait_elapsed),
     .wait_timeout(u_wait.wait_instr.t),
     .buffer_load(exec_fetch_ir_buffer),
@@ -362,6 +403,7 @@ bind eqr_sequencer eqr_sequencer_sva u_sequencer_sva (
     .ir_valid(fetch_core_ir_valid),
     .ir(fetch_core_ir),
     .ir_pc(fetch_core_ir_pc),
+    .fetch_pc(fetch_core_pc),
     .ir_hold                  (!(exec_fetch_ir_ram || exec_fetch_ir_buffer
         || exec_fetch_ir_follow || exec_fetch_ir_empty)),
     .leave(leave || start),

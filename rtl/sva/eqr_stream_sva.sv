@@ -468,6 +468,10 @@ module eqr_stream_sva
     !(record_accept && m_axis_tlast) |=> !record_done);
 
   // Cases worth reaching
+  whole_shot_done :
+  cover property (@(posedge clk) disable iff (!checking_q)
+    shot_done && (slot_armed_q[order_head_q-1'b1].tones == TONES_BUILT));
+
   capture_dropped :
   cover property (@(posedge clk) disable iff (!checking_q) capture_drop);
 
