@@ -1007,7 +1007,8 @@ An abort stops the program, records the cause and the program counter, raises
 the ABORT interrupt status bit and discards every queued trigger. A trigger
 already in the output register still leaves. Every armed window whose readout
 trigger is discarded becomes an ABORTED null window. A host stop (CTRL.STOP)
-does the same without a cause and raises STOPPED.
+does the same without a cause and raises STOPPED. It takes effect in the first
+cycle after the cycle in which the write of CTRL.STOP completes.
 
 An abort raised by an instruction records that instruction's address. A
 TIMEBASE abort and a host stop record the address of the instruction in the

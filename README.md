@@ -21,18 +21,24 @@ shadow calibration banks.
 ## Features
 
 - Acquisition front with overrange and gap detection, DC offset and 2x2 IQ
-  correction, cable delay in whole cycles and samples, a four-deep window queue
-  and windows that open on their exact sample, back to back at full rate.
-- Stateless, phase-coherent NCO per tone (phase from the timestamp, 256-entry
-  quarter-wave table with first-order correction) and an exact four-lane mix.
+  correction to 1/16 ADC LSB, cable delay in whole cycles and samples, a
+  four-deep window queue and windows that open on their exact sample, back to
+  back at full rate.
+- Stateless, phase-coherent 20-bit NCO per tone (phase from the timestamp,
+  256-entry quarter-wave table with a slope table for the first-order
+  correction) and an exact four-lane mix rounded once per window cycle.
 - Per-tone kernel and threshold tables of MAX_WINDOW entries in two banks,
-  exact accumulation and sequential early decision on the primary axis.
+  exact accumulation and sequential early decision on the primary axis. The
+  integrated IQ has 8 LSB per ADC LSB of constant input and stays within 2 LSB
+  of an ideal double-precision result by a bound given term by term.
 - Discriminator with rotation and scale, three linear boundaries with a guard
   margin, a radius outlier test and a confidence code.
 - Feedback sequencer with a 1,024-entry program memory, four result slots per
   tone, WAIT with timeout, BRANCH with four flag policies and repeat counters,
   a time-sorted 16-entry trigger queue, and prefetch so that a dependent
-  trigger leaves 15 cycles after a window's last sample.
+  trigger leaves 15 cycles after a window's last sample. The program memory's
+  output is registered before decode, and a TRIG at RTIME + 3 after a WAIT and
+  its BRANCH is met however soon the result arrives.
 - Result link with CRC-8, sequence numbers, loss marks and an 8-deep receive
   queue per peer.
 - Record builder in shot and tone order with a 256-beat record FIFO guarded by
@@ -69,7 +75,8 @@ make lint test elab
 | `make coverage` | line, branch and cover-point coverage of the top-level suite |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | the mutants of `dv/mutants/mutants.tsv` marked for CI |
-| `make synth`, `make pnr` | OpenROAD flow synthesis and timing, and layout of a reduced build (outside CI) |
+| `make synth`, `make pnr` | OpenROAD flow synthesis and timing, and layout unit by unit (outside CI) |
+| `make netlist-test` | the laid-out units' netlists from X in Icarus, and one top-level scenario with each netlist in place of its RTL (outside CI, after `make pnr`) |
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
 Yices, GCC, Python 3 with NumPy and, for `synth` and `pnr`, the OpenROAD flow
@@ -79,47 +86,24 @@ scripts with the IHP SG13G2 PDK.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Feedback latency, 256-cycle windows, eight tones, WAIT, BRANCH, TRIG at RTIME + 3 | at most 16 cycles | 15 cycles (min, median and max over 48 shots) | `make tb-test` (`feedback_latency`) |
-| Smallest TRIG offset from RTIME after WAIT and BRANCH | | 3 cycles (RTIME + 2 aborts LATE) | `make tb-test` (`feedback_latency`) |
+| Feedback latency, 256-cycle windows, eight tones, WAIT, BRANCH, TRIG at RTIME + 3 | at most 16 cycles | 15 cycles (min, median and max over 48 triggers) | `make tb-test` (`feedback_latency`) |
+| TRIG at RTIME + 3 after a WAIT completing 0 to 4 or more cycles after its start | met on its exact cycle | met in every case, tone and peer WAITs | `make tb-test` (`wait_done_at_once`) |
 | Early decisions, eight tones, thresholds from cycle 15 | reported | 233 of 256 results early, median decision cycle 15 | `make tb-test` (`early_latency`) |
-| Assigned state against the model outside the guard band, 10,000 shots per tone at SNR 2, 4 and 8 | identical | 0 mismatches at each SNR | `make tb-test` (`accuracy_low`, `accuracy_mid`, `accuracy_high`) |
-| Integrated IQ against the bit-true model | within 2 LSB | 0 LSB on every record | `make tb-test` |
-| Integrated IQ against the ideal double-precision model | within 2 LSB | up to 567 LSB (missed, see below) | `make tb-test` (`eight_tones`) |
-| NCO worst spur | 80 dB below the tone | 113.4 dB below the tone | `make nco-test` |
-| Line and branch coverage of the RTL, default build | 90% | 99.5% of lines (1,448 of 1,456), 98.1% of branches (527 of 537), 13 of 13 cover points | `make coverage` |
+| Assigned state against the model outside the guard band, 10,000 shots per tone at three SNRs | identical | 0 mismatches at each SNR | `make tb-test` (`accuracy_low`, `accuracy_mid`, `accuracy_high`) |
+| Integrated IQ against the ideal double-precision model, every record without OVERRANGE, SATURATED or TIMEBASE | within 2 LSB | at most 1 LSB (0.67 LSB before the ideal's rounding) in every scenario, on the default build, MAX_WINDOW 64 and 512 and one tone | `make tb-test`, `make tb-test-ends` (`precision_phase` and every other scenario) |
+| Integrated IQ against the bit-true model | equal | 0 LSB on every record | `make tb-test` |
+| Resolution, one ADC LSB of constant input, full-scale real weight over MAX_WINDOW cycles | at least 8 LSB | 8 LSB | `make tb-test` (`precision_resolution`) |
+| NCO worst spur | 80 dB below the tone | 119.9 dB below the tone | `make nco-test` |
 | Fault mix, 2,000 shots on eight tones | no hang, no lost or duplicated record, no unflagged mismatch | none of these | `make tb-test` (`fault_mix`) |
+| Line and branch coverage of the RTL, default build | 90% | 99.9% of lines (1,451 of 1,452), 98.7% of branches (528 of 535), 15 of 15 cover points | `make coverage` |
+| Proofs at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 | pass | `link_rxq`, `seq_results` and `seq_wait` unbounded, `stream_records` bounded at depth 11 | `make formal` |
+| Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py` |
+| `m_axis_tready` slack at the slow corner, with its input delay | not negative | +5.65 ns, and no path to an SRAM pin | `make synth` (unit `eqr_stream`) |
+| Layout of `eqr_link`, default build | routed, no DRC, no negative slack at either corner | 16,221 cells, 0 router DRC violations, setup +2.25 ns slow and +5.48 ns fast, hold +0.47 ns slow and +0.19 ns fast | `make pnr` (`PNR_UNITS=eqr_link`) |
+| Netlist of `eqr_link` and `eqr_stream` from X | every control output known after reset, one top-level scenario passes | both pass (`link_exchange`, `backpressure`) | `make netlist-test` |
+
+Synthesis figures per unit and the multiplier list are in
+`doc/microarchitecture.rst`, section Synthesis results.
 
 ## Known issues
 
-- The integrated IQ deviates from an ideal double-precision result (exact sine
-  and cosine, unrounded IQ correction) by up to 567 output LSB in the
-  `eight_tones` scenario, against a target of 2 LSB. The design computes the
-  specified arithmetic exactly and matches the bit-true model to 0 LSB. The
-  deviation comes from the 16-bit NCO and the 14-bit corrected samples against
-  a 32-bit output scaled to the accumulator's full range.
-- The proof `stream_records` (one record per enabled tone, in order) is
-  bounded at depth 11, which holds one shot of two tones but not a full shot
-  queue. The other three proofs close unbounded.
-- Synthesis of the full default build did not finish during the first run of
-  `make synth`, so full-size cell counts and timing are not yet measured. A
-  reduced build (`make synth EQR_NUM_TONES=1 EQR_MAX_WINDOW=64
-  EQR_NUM_PEERS=1`) synthesized to 394,544 cells and failed setup at the slow
-  corner before placement (data pins only): discriminator stage 11
-  (-5.27 ns) and stage 10 (-0.86 ns), the sequencer's program memory output
-  through the fused BRANCH abort into the trigger queue (-2.25 ns), and mixer
-  stage 5 (-1.22 ns). The path from program and table read data to `prdata`
-  (-0.23 ns) is fixed. The mixer and the discriminator were then restructured
-  (lane products registered in stage 5, the radius test split across stages
-  11 and 12, products at operand width) and have not been timed again. Yosys
-  builds full-width array multipliers, so Booth mapping in the flow is the
-  next step, and the sequencer needs the BRANCH after a WAIT resolved from a
-  register in the WAIT's first cycle.
-- The per-tone logic is about 245,000 cells, far above the estimate in the
-  Eder-QRS architecture, section Budgets, mostly in the NCO, the mixer and the
-  discriminator. Layout of the whole block is therefore out of reach of
-  `make pnr` at full size, and a layout of the reduced build has not
-  completed.
-- The specification does not yet fix the cycle in which a queued trigger frees
-  its entry, the program counter reported for a TIMEBASE abort, or the cycle
-  in which the window queue frees an entry. The design and the model agree on
-  all three in every scenario run.
