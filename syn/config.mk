@@ -58,9 +58,12 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m
 export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 20 20
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.55
+
+# Keep 40 um around each macro. With 20 um the stream's six two-port macros left
+# 150 global routing overflows next to their pin edges.
+export MACRO_PLACE_HALO = 40 40
 
 # The macros need their own grid, which the platform grid lacks
 export PDN_TCL = $(EQR_ROOT)/syn/pdn.tcl
