@@ -25,6 +25,7 @@ module eqr_disc_lane
   localparam int MAG_W = S_W + 1;
   localparam int BOUNDARIES = 3;
   localparam int LEVELS = 3;
+  localparam int DIGITS = COEF_W / 2;
 
   localparam logic [SHIFT_W-1:0] SHIFT_LIMIT = ACC_W[SHIFT_W-1:0];
   localparam logic signed [X_W-1:0] Z_MAX = X_W'((1 <<< (Z_W - 1)) - 1);
@@ -65,6 +66,37 @@ module eqr_disc_lane
     logic                   clipped;
   } rotated_t;
 
+  // Radix-4 Booth digit of a calibration coefficient
+  typedef struct packed {
+    logic one;
+    logic two;
+    logic negative;
+  } booth_digit_t;
+
+  typedef booth_digit_t [DIGITS-1:0] booth_coef_t;
+
+  // Local calibration signals
+  booth_coef_t rot_re_digits;
+  booth_coef_t rot_im_digits;
+  booth_coef_t normal_a_digits[BOUNDARIES];
+  booth_coef_t normal_b_digits[BOUNDARIES];
+  logic [ROT_W-1:0] rot_re_correction;
+  logic [ROT_W-1:0] rot_im_correction;
+  logic [ROT_W-1:0] rot_im_negated_correction;
+  logic [BND_W-1:0] normal_a_correction[BOUNDARIES];
+  logic [BND_W-1:0] normal_b_correction[BOUNDARIES];
+  booth_coef_t rot_re_digits_s9;
+  booth_coef_t rot_im_digits_s9;
+  booth_coef_t rot_im_negated_s9;
+  logic signed [ROT_W-1:0] rotation_u_bias_s9;
+  logic signed [ROT_W-1:0] rotation_v_bias_s9;
+  booth_coef_t [BOUNDARIES-1:0] normal_a_digits_s10;
+  booth_coef_t [BOUNDARIES-1:0] normal_b_digits_s10;
+  logic signed [BOUNDARIES-1:0][BND_W-1:0] boundary_bias_s10;
+  logic signed [COEF_W-1:0] normal_a[BOUNDARIES];
+  logic signed [COEF_W-1:0] normal_b[BOUNDARIES];
+  logic signed [UV_W-1:0] offset_e[BOUNDARIES];
+
   // Stage 9 signals
   cplx_acc_t sum_s8;
   logic valid_s9;
@@ -79,10 +111,6 @@ module eqr_disc_lane
   // Stage 10 signals
   logic valid_s10;
   carry_t carry_s10;
-  logic signed [ROT_PROD_W-1:0] rot_re_x_s9;
-  logic signed [ROT_PROD_W-1:0] rot_im_y_s9;
-  logic signed [ROT_PROD_W-1:0] rot_re_y_s9;
-  logic signed [ROT_PROD_W-1:0] rot_im_x_s9;
   // The low bits are dropped by the rounding shift
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [ROT_W-1:0] rotation_u_s9;
@@ -90,25 +118,24 @@ module eqr_disc_lane
   /* verilator lint_on UNUSEDSIGNAL */
   rotated_t rotated_u_s9;
   rotated_t rotated_v_s9;
-  logic signed [UV_W-1:0] u_s10;
-  logic signed [UV_W-1:0] v_s10;
+  logic signed [UV_W-1:0] radius_u_s10;
+  logic signed [UV_W-1:0] radius_v_s10;
+  logic signed [BOUNDARIES-1:0][UV_W-1:0] boundary_u_s10;
+  logic signed [BOUNDARIES-1:0][UV_W-1:0] boundary_v_s10;
   logic clip_s10;
 
   // Stage 11 signals
   logic valid_s11;
   carry_t carry_s11;
-  logic signed [COEF_W-1:0] normal_a_s10[BOUNDARIES];
-  logic signed [COEF_W-1:0] normal_b_s10[BOUNDARIES];
-  logic signed [UV_W-1:0] offset_e_s10[BOUNDARIES];
-  logic signed [BND_PROD_W-1:0] normal_a_u_s10[BOUNDARIES];
-  logic signed [BND_PROD_W-1:0] normal_b_v_s10[BOUNDARIES];
+  // The low bits are dropped by the rounding shift
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [BND_W-1:0] boundary_sum_s10[BOUNDARIES];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [SQUARE_W-1:0] square_u_s10;
   logic signed [SQUARE_W-1:0] square_v_s10;
-  logic signed [RAD_W-1:0] radius_rest_s10;
   logic signed [S_W-1:0] distance_s11[BOUNDARIES];
   logic signed [SQUARE_W-1:0] square_u_s11;
-  logic signed [RAD_W-1:0] radius_rest_s11;
+  logic signed [SQUARE_W-1:0] square_v_s11;
   logic signed [RAD_W-1:0] radius_slack_s11;
   logic outlier_s11;
   logic clip_s11;
@@ -186,6 +213,119 @@ module eqr_disc_lane
     return distance[S_W-1] ? below[MAG_W-1] : !above[MAG_W-1];
   endfunction
 
+  // Encode a coefficient as radix-4 Booth digits
+  function automatic booth_coef_t booth_encode(input logic signed [COEF_W-1:0] coef);
+    logic [COEF_W:0] bits;
+    logic [2:0] triple;
+    booth_coef_t digits;
+    bits = {coef, 1'b0};
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      triple = bits[2*digit+:3];
+      digits[digit].one = triple[1] ^ triple[0];
+      digits[digit].two = (triple == 3'b100) || (triple == 3'b011);
+      digits[digit].negative = triple[2] && !(triple[1] && triple[0]);
+    end
+    return digits;
+  endfunction
+
+  // Negate every nonzero digit
+  function automatic booth_coef_t booth_negate(input booth_coef_t digits);
+    booth_coef_t result;
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      result[digit].one = digits[digit].one;
+      result[digit].two = digits[digit].two;
+      result[digit].negative = (digits[digit].one || digits[digit].two) && !digits[digit].negative;
+    end
+    return result;
+  endfunction
+
+  // Collect the plus-one of each negative row
+  function automatic logic [BND_W-1:0] booth_correction(input booth_coef_t digits);
+    logic [BND_W-1:0] result;
+    result = '0;
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      result[2*digit] = digits[digit].negative;
+    end
+    return result;
+  endfunction
+
+  // Form one partial product row, inverted but not yet incremented when negative
+  function automatic logic signed [BND_W-1:0] booth_row(
+      input booth_digit_t digit, input logic signed [UV_W-1:0] operand, input int position);
+    logic signed [BND_W-1:0] magnitude;
+    if (digit.two) begin
+      magnitude = BND_W'(operand) <<< 1;
+    end else if (digit.one) begin
+      magnitude = BND_W'(operand);
+    end else begin
+      magnitude = '0;
+    end
+    if (digit.negative) begin
+      magnitude = ~magnitude;
+    end
+    return magnitude <<< (2 * position);
+  endfunction
+
+  // Boundary calibration in array form
+  assign normal_a[B01] = cfg_disc_i.a01;
+  assign normal_b[B01] = cfg_disc_i.b01;
+  assign offset_e[B01] = cfg_disc_i.e01;
+  assign normal_a[B02] = cfg_disc_i.a02;
+  assign normal_b[B02] = cfg_disc_i.b02;
+  assign offset_e[B02] = cfg_disc_i.e02;
+  assign normal_a[B12] = cfg_disc_i.a12;
+  assign normal_b[B12] = cfg_disc_i.b12;
+  assign offset_e[B12] = cfg_disc_i.e12;
+
+  // Booth digits of the calibration
+  assign rot_re_digits = booth_encode(cfg_disc_i.rot_re);
+  assign rot_im_digits = booth_encode(cfg_disc_i.rot_im);
+  assign rot_re_correction = ROT_W'(booth_correction(rot_re_digits));
+  assign rot_im_correction = ROT_W'(booth_correction(rot_im_digits));
+  assign rot_im_negated_correction = ROT_W'(booth_correction(booth_negate(rot_im_digits)));
+
+  for (genvar boundary = 0; boundary < BOUNDARIES; boundary++) begin : g_digits
+    assign normal_a_digits[boundary] = booth_encode(normal_a[boundary]);
+    assign normal_b_digits[boundary] = booth_encode(normal_b[boundary]);
+    assign normal_a_correction[boundary] = booth_correction(normal_a_digits[boundary]);
+    assign normal_b_correction[boundary] = booth_correction(normal_b_digits[boundary]);
+  end
+
+  // Register the product calibration in the lane.
+  // The copy lags the active bank by one cycle. The bank only swaps while the whole datapath is
+  // idle, and a new result needs several more cycles to reach stage 8, so no result sees the lag.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_re_digits_s9   <= '0;
+      rot_im_digits_s9   <= '0;
+      rotation_u_bias_s9 <= '0;
+      rotation_v_bias_s9 <= '0;
+    end else begin
+      rot_re_digits_s9 <= rot_re_digits;
+      rot_im_digits_s9 <= rot_im_digits;
+      rotation_u_bias_s9 <= ROT_W'(1 << (ROT_SHIFT - 1)) + rot_re_correction
+          + rot_im_negated_correction;
+      rotation_v_bias_s9 <= ROT_W'(1 << (ROT_SHIFT - 1)) + rot_re_correction + rot_im_correction;
+    end
+  end
+
+  // Fold offset, rounding and row corrections into one bias per boundary
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      normal_a_digits_s10 <= '0;
+      normal_b_digits_s10 <= '0;
+      boundary_bias_s10   <= '0;
+    end else begin
+      for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
+        normal_a_digits_s10[boundary] <= normal_a_digits[boundary];
+        normal_b_digits_s10[boundary] <= normal_b_digits[boundary];
+        boundary_bias_s10[boundary] <= (BND_W'(offset_e[boundary]) <<< BND_SHIFT)
+            + BND_W'(1 << (BND_SHIFT - 1)) + normal_a_correction[boundary]
+            + normal_b_correction[boundary];
+      end
+    end
+  end
+
   // Carry the result identity
   assign sum_s8 = integ_lane_res_s8_i.sum;
   assign carry_s8.early = integ_lane_res_s8_i.early;
@@ -229,17 +369,22 @@ module eqr_disc_lane
     end
   end
 
-  // Rotation products at operand width
-  assign rot_re_x_s9   = cfg_disc_i.rot_re * x_s9;
-  assign rot_im_y_s9   = cfg_disc_i.rot_im * y_s9;
-  assign rot_re_y_s9   = cfg_disc_i.rot_re * y_s9;
-  assign rot_im_x_s9   = cfg_disc_i.rot_im * x_s9;
+  assign rot_im_negated_s9 = booth_negate(rot_im_digits_s9);
 
-  // Rotate and scale, rounding constant inside the adder tree
-  assign rotation_u_s9 = ROT_W'(rot_re_x_s9) - ROT_W'(rot_im_y_s9) + ROT_W'(1 << (ROT_SHIFT - 1));
-  assign rotation_v_s9 = ROT_W'(rot_re_y_s9) + ROT_W'(rot_im_x_s9) + ROT_W'(1 << (ROT_SHIFT - 1));
-  assign rotated_u_s9  = clip_rotated($signed(rotation_u_s9[ROT_W-1:ROT_SHIFT]));
-  assign rotated_v_s9  = clip_rotated($signed(rotation_v_s9[ROT_W-1:ROT_SHIFT]));
+  // Rotate and scale in one adder tree, Booth rows and biases together
+  always_comb begin
+    rotation_u_s9 = rotation_u_bias_s9;
+    rotation_v_s9 = rotation_v_bias_s9;
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      rotation_u_s9 = rotation_u_s9 + ROT_W'(booth_row(rot_re_digits_s9[digit], UV_W'(x_s9), digit))
+          + ROT_W'(booth_row(rot_im_negated_s9[digit], UV_W'(y_s9), digit));
+      rotation_v_s9 = rotation_v_s9 + ROT_W'(booth_row(rot_re_digits_s9[digit], UV_W'(y_s9), digit))
+          + ROT_W'(booth_row(rot_im_digits_s9[digit], UV_W'(x_s9), digit));
+    end
+  end
+
+  assign rotated_u_s9 = clip_rotated($signed(rotation_u_s9[ROT_W-1:ROT_SHIFT]));
+  assign rotated_v_s9 = clip_rotated($signed(rotation_v_s9[ROT_W-1:ROT_SHIFT]));
 
   // Stage 10 register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -252,44 +397,49 @@ module eqr_disc_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      carry_s10 <= '0;
-      u_s10     <= '0;
-      v_s10     <= '0;
-      clip_s10  <= 1'b0;
+      carry_s10    <= '0;
+      radius_u_s10 <= '0;
+      radius_v_s10 <= '0;
+      clip_s10     <= 1'b0;
     end else if (valid_s9) begin
-      carry_s10 <= carry_s9;
-      u_s10     <= rotated_u_s9.value;
-      v_s10     <= rotated_v_s9.value;
-      clip_s10  <= clip_s9 || rotated_u_s9.clipped || rotated_v_s9.clipped;
+      carry_s10    <= carry_s9;
+      radius_u_s10 <= rotated_u_s9.value;
+      radius_v_s10 <= rotated_v_s9.value;
+      clip_s10     <= clip_s9 || rotated_u_s9.clipped || rotated_v_s9.clipped;
     end
   end
 
-  // Boundary coefficients
-  assign normal_a_s10[B01] = cfg_disc_i.a01;
-  assign normal_b_s10[B01] = cfg_disc_i.b01;
-  assign offset_e_s10[B01] = cfg_disc_i.e01;
-  assign normal_a_s10[B02] = cfg_disc_i.a02;
-  assign normal_b_s10[B02] = cfg_disc_i.b02;
-  assign offset_e_s10[B02] = cfg_disc_i.e02;
-  assign normal_a_s10[B12] = cfg_disc_i.a12;
-  assign normal_b_s10[B12] = cfg_disc_i.b12;
-  assign offset_e_s10[B12] = cfg_disc_i.e12;
-
-  // Signed distances, rounding and offset inside one adder tree
-  for (genvar boundary = 0; boundary < BOUNDARIES; boundary++) begin : g_boundary
-    assign normal_a_u_s10[boundary] = normal_a_s10[boundary] * u_s10;
-    assign normal_b_v_s10[boundary] = normal_b_s10[boundary] * v_s10;
-    assign boundary_sum_s10[boundary] = BND_W'(normal_a_u_s10[boundary])
-        + BND_W'(normal_b_v_s10[boundary]) + BND_W'(1 << (BND_SHIFT - 1))
-        + (BND_W'(offset_e_s10[boundary]) <<< BND_SHIFT);
+  // Replicate u and v per boundary.
+  // One copy would drive over 300 loads. The keep attribute stops synthesis from merging the
+  // copies.
+  for (genvar boundary = 0; boundary < BOUNDARIES; boundary++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        boundary_u_s10[boundary] <= '0;
+        boundary_v_s10[boundary] <= '0;
+      end else if (valid_s9) begin
+        boundary_u_s10[boundary] <= rotated_u_s9.value;
+        boundary_v_s10[boundary] <= rotated_v_s9.value;
+      end
+    end
   end
 
-  // Radius squares, v already taken from the radius
-  // The radius test ends in stage 12, because two squares and their compare in one tree miss the
-  // 12.5 ns stage. The outlier flag still lands in the stage-12 result register.
-  assign square_u_s10 = u_s10 * u_s10;
-  assign square_v_s10 = v_s10 * v_s10;
-  assign radius_rest_s10 = $signed(RAD_W'(cfg_disc_i.radius2)) - RAD_W'(square_v_s10);
+  // Signed distances, Booth rows of both products and the bias in one adder tree
+  always_comb begin
+    for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
+      boundary_sum_s10[boundary] = boundary_bias_s10[boundary];
+      for (int digit = 0; digit < DIGITS; digit++) begin
+        boundary_sum_s10[boundary] = boundary_sum_s10[boundary] +
+            booth_row(normal_a_digits_s10[boundary][digit], boundary_u_s10[boundary], digit) +
+            booth_row(normal_b_digits_s10[boundary][digit], boundary_v_s10[boundary], digit);
+      end
+    end
+  end
+
+  // Radius squares, compared with the radius in stage 11
+  assign square_u_s10 = radius_u_s10 * radius_u_s10;
+  assign square_v_s10 = radius_v_s10 * radius_v_s10;
 
   // Stage 11 register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -302,26 +452,27 @@ module eqr_disc_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      carry_s11       <= '0;
-      square_u_s11    <= '0;
-      radius_rest_s11 <= '0;
-      clip_s11        <= 1'b0;
+      carry_s11    <= '0;
+      square_u_s11 <= '0;
+      square_v_s11 <= '0;
+      clip_s11     <= 1'b0;
       for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
         distance_s11[boundary] <= '0;
       end
     end else if (valid_s10) begin
-      carry_s11       <= carry_s10;
-      square_u_s11    <= square_u_s10;
-      radius_rest_s11 <= radius_rest_s10;
-      clip_s11        <= clip_s10;
+      carry_s11    <= carry_s10;
+      square_u_s11 <= square_u_s10;
+      square_v_s11 <= square_v_s10;
+      clip_s11     <= clip_s10;
       for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
         distance_s11[boundary] <= $signed(boundary_sum_s10[boundary][BND_W-1:BND_SHIFT]);
       end
     end
   end
 
-  // Finish the radius test
-  assign radius_slack_s11 = radius_rest_s11 - RAD_W'(square_u_s11);
+  // Radius test
+  assign radius_slack_s11 = RAD_W'(cfg_disc_i.radius2) - RAD_W'(square_u_s11)
+      - RAD_W'(square_v_s11);
   assign outlier_s11 = radius_slack_s11[RAD_W-1];
 
   // Margin tests against each level, per boundary

@@ -5,6 +5,7 @@ module eqr_discriminator_sva
 (
     input logic                       clk,
     input logic                       rst_n,
+    input cfg_disc_t  [MAX_TONES-1:0] cfg_disc_i,
     input integ_res_t [MAX_TONES-1:0] integ_disc_res_s8_i,
     input result_t    [MAX_TONES-1:0] disc_result_s12_o,
     input logic                       disc_busy_o,
@@ -39,6 +40,17 @@ module eqr_discriminator_sva
 
   a_busy :
   assert property (@(posedge clk) disable iff (!checks_on_q) (|input_valid) |=> disc_busy_o);
+
+  // The lanes keep a copy of the calibration one cycle behind, so it may only change while they
+  // are idle and no result is arriving
+  a_calibration_held :
+  assert property (@(posedge clk) disable iff (!checks_on_q) $changed(
+      cfg_disc_i
+  ) |-> !$past(
+      |input_valid
+  ) && !$past(
+      disc_busy_o
+  ));
 
   a_error_counts :
   assert property (@(posedge clk) disable iff (!checks_on_q) (int'(disc_err_o.outlier) == $countones(
@@ -114,6 +126,7 @@ endmodule
 bind eqr_discriminator eqr_discriminator_sva u_discriminator_sva (
     .clk                (clk),
     .rst_n              (rst_n),
+    .cfg_disc_i         (cfg_disc_i),
     .integ_disc_res_s8_i(integ_disc_res_s8_i),
     .disc_result_s12_o  (disc_result_s12_o),
     .disc_busy_o        (disc_busy_o),
