@@ -27,8 +27,19 @@ module eqr_demod
   // sum with the rounding constant fits two bits above one product.
   localparam int SUM_W = MIX_W + 2;
 
+  localparam int NCO_DIGITS = NCO_W / 2;
+
   typedef logic signed [MIX_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+
+  // Radix-4 Booth digit of an NCO value
+  typedef struct packed {
+    logic one;
+    logic two;
+    logic negative;
+  } booth_digit_t;
+
+  typedef booth_digit_t [NCO_DIGITS-1:0] nco_digits_t;
 
   localparam sum_t SUM_ZERO = '0;
   localparam sum_t SUM_HALF = SUM_W'(1 << (D_SHIFT - 1));
@@ -47,9 +58,44 @@ module eqr_demod
     prod_t i_sin;
   } lane_prod_t;
 
-  // Multiply sample by NCO value at operand width
-  function automatic prod_t product(input logic [CS_W-1:0] sample, input logic [NCO_W-1:0] nco);
-    return $signed(sample) * $signed(nco);
+  // Encode an NCO value as radix-4 Booth digits
+  function automatic nco_digits_t booth_encode(input logic [NCO_W-1:0] nco);
+    logic [NCO_W:0] bits;
+    logic [2:0] triple;
+    nco_digits_t digits;
+    bits = {nco, 1'b0};
+    for (int digit = 0; digit < NCO_DIGITS; digit++) begin
+      triple = bits[2*digit+:3];
+      digits[digit].one = triple[1] ^ triple[0];
+      digits[digit].two = (triple == 3'b100) || (triple == 3'b011);
+      digits[digit].negative = triple[2] && !(triple[1] && triple[0]);
+    end
+    return digits;
+  endfunction
+
+  // Multiply a sample by an encoded NCO value in one adder tree.
+  // A negative row is inverted and its plus one is added at the row position.
+  function automatic prod_t product(input logic [CS_W-1:0] sample, input nco_digits_t digits);
+    prod_t magnitude;
+    prod_t result;
+    result = '0;
+    for (int digit = 0; digit < NCO_DIGITS; digit++) begin
+      result[2*digit] = digits[digit].negative;
+    end
+    for (int digit = 0; digit < NCO_DIGITS; digit++) begin
+      if (digits[digit].two) begin
+        magnitude = MIX_W'($signed(sample)) <<< 1;
+      end else if (digits[digit].one) begin
+        magnitude = MIX_W'($signed(sample));
+      end else begin
+        magnitude = '0;
+      end
+      if (digits[digit].negative) begin
+        magnitude = ~magnitude;
+      end
+      result = result + (magnitude <<< (2 * digit));
+    end
+    return result;
   endfunction
 
   // Pass a product to the sum tree when its lane belongs to the group
@@ -126,17 +172,26 @@ module eqr_demod
         .nco_demod_sin_s4_o(nco_demod_sin_s4[tone])
     );
 
-    // Multiply each lane by its own phase
+    // Encode each NCO value once for both of its products.
+    // The NCO registers then drive only the encoders, because as multiplicands they would fan out
+    // to over 130 loads.
+    nco_digits_t [LANES-1:0] cos_digits;
+    nco_digits_t [LANES-1:0] sin_digits;
+
     always_comb begin
       for (int lane = 0; lane < LANES; lane++) begin
-        lane_prod[lane].i_cos =
-            product(acq_demod_lanes_s4_i.sample_i[lane], nco_demod_cos_s4[tone][lane]);
-        lane_prod[lane].q_sin =
-            product(acq_demod_lanes_s4_i.sample_q[lane], nco_demod_sin_s4[tone][lane]);
-        lane_prod[lane].q_cos =
-            product(acq_demod_lanes_s4_i.sample_q[lane], nco_demod_cos_s4[tone][lane]);
-        lane_prod[lane].i_sin =
-            product(acq_demod_lanes_s4_i.sample_i[lane], nco_demod_sin_s4[tone][lane]);
+        cos_digits[lane] = booth_encode(nco_demod_cos_s4[tone][lane]);
+        sin_digits[lane] = booth_encode(nco_demod_sin_s4[tone][lane]);
+      end
+    end
+
+    // Multiply each lane by its phase
+    always_comb begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_prod[lane].i_cos = product(acq_demod_lanes_s4_i.sample_i[lane], cos_digits[lane]);
+        lane_prod[lane].q_sin = product(acq_demod_lanes_s4_i.sample_q[lane], sin_digits[lane]);
+        lane_prod[lane].q_cos = product(acq_demod_lanes_s4_i.sample_q[lane], cos_digits[lane]);
+        lane_prod[lane].i_sin = product(acq_demod_lanes_s4_i.sample_i[lane], sin_digits[lane]);
       end
     end
 
