@@ -104,7 +104,10 @@ module eqr_demod
   endfunction
 
   // Register stage 5 control
+  // The low lane mask is read from its replicated copies
+  /* verilator lint_off UNUSEDSIGNAL */
   acq_ctrl_t demod_ctrl_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic lanes_active_s4;
   logic demod_lanes_active_s5;
 
@@ -117,6 +120,31 @@ module eqr_demod
     end else begin
       demod_ctrl_s5         <= acq_demod_ctrl_s4_i;
       demod_lanes_active_s5 <= lanes_active_s4;
+    end
+  end
+
+  // Replicate the lane masks per product kind.
+  // One copy would drive close to 300 mask gates. The keep attribute stops synthesis from merging
+  // the copies.
+  localparam int KINDS = 4;
+  localparam int KIND_I_COS = 0;
+  localparam int KIND_Q_SIN = 1;
+  localparam int KIND_Q_COS = 2;
+  localparam int KIND_I_SIN = 3;
+
+  logic [KINDS-1:0][LANES-1:0] demod_lo_mask_s5;
+  logic [KINDS-1:0][LANES-1:0] demod_hi_mask_s5;
+
+  for (genvar kind = 0; kind < KINDS; kind++) begin : g_mask
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        demod_lo_mask_s5[kind] <= '0;
+        demod_hi_mask_s5[kind] <= '0;
+      end else begin
+        demod_lo_mask_s5[kind] <= acq_demod_ctrl_s4_i.lo_mask;
+        demod_hi_mask_s5[kind] <= acq_demod_ctrl_s4_i.hi_mask;
+      end
     end
   end
 
@@ -209,14 +237,14 @@ module eqr_demod
     // Mask the products first so that each sum stays one adder tree
     always_comb begin
       for (int lane = 0; lane < LANES; lane++) begin
-        low_cos_re[lane]  = masked(demod_ctrl_s5.lo_mask[lane], demod_prod_s5[lane].i_cos);
-        low_sin_re[lane]  = masked(demod_ctrl_s5.lo_mask[lane], demod_prod_s5[lane].q_sin);
-        low_cos_im[lane]  = masked(demod_ctrl_s5.lo_mask[lane], demod_prod_s5[lane].q_cos);
-        low_sin_im[lane]  = masked(demod_ctrl_s5.lo_mask[lane], demod_prod_s5[lane].i_sin);
-        high_cos_re[lane] = masked(demod_ctrl_s5.hi_mask[lane], demod_prod_s5[lane].i_cos);
-        high_sin_re[lane] = masked(demod_ctrl_s5.hi_mask[lane], demod_prod_s5[lane].q_sin);
-        high_cos_im[lane] = masked(demod_ctrl_s5.hi_mask[lane], demod_prod_s5[lane].q_cos);
-        high_sin_im[lane] = masked(demod_ctrl_s5.hi_mask[lane], demod_prod_s5[lane].i_sin);
+        low_cos_re[lane]  = masked(demod_lo_mask_s5[KIND_I_COS][lane], demod_prod_s5[lane].i_cos);
+        low_sin_re[lane]  = masked(demod_lo_mask_s5[KIND_Q_SIN][lane], demod_prod_s5[lane].q_sin);
+        low_cos_im[lane]  = masked(demod_lo_mask_s5[KIND_Q_COS][lane], demod_prod_s5[lane].q_cos);
+        low_sin_im[lane]  = masked(demod_lo_mask_s5[KIND_I_SIN][lane], demod_prod_s5[lane].i_sin);
+        high_cos_re[lane] = masked(demod_hi_mask_s5[KIND_I_COS][lane], demod_prod_s5[lane].i_cos);
+        high_sin_re[lane] = masked(demod_hi_mask_s5[KIND_Q_SIN][lane], demod_prod_s5[lane].q_sin);
+        high_cos_im[lane] = masked(demod_hi_mask_s5[KIND_Q_COS][lane], demod_prod_s5[lane].q_cos);
+        high_sin_im[lane] = masked(demod_hi_mask_s5[KIND_I_SIN][lane], demod_prod_s5[lane].i_sin);
       end
     end
 
