@@ -27,8 +27,19 @@ module eqr_demod
   // sum with the rounding constant fits two bits above one product.
   localparam int SUM_W = MIX_W + 2;
 
+  localparam int NCO_DIGITS = NCO_W / 2;
+
   typedef logic signed [MIX_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+
+  // Radix-4 Booth digit of an NCO value
+  typedef struct packed {
+    logic one;
+    logic two;
+    logic negative;
+  } booth_digit_t;
+
+  typedef booth_digit_t [NCO_DIGITS-1:0] nco_digits_t;
 
   localparam sum_t SUM_ZERO = '0;
   localparam sum_t SUM_HALF = SUM_W'(1 << (D_SHIFT - 1));
@@ -47,9 +58,44 @@ module eqr_demod
     prod_t i_sin;
   } lane_prod_t;
 
-  // Multiply sample by NCO value at operand width
-  function automatic prod_t product(input logic [CS_W-1:0] sample, input logic [NCO_W-1:0] nco);
-    return $signed(sample) * $signed(nco);
+  // Encode an NCO value as radix-4 Booth digits
+  function automatic nco_digits_t booth_encode(input logic [NCO_W-1:0] nco);
+    logic [NCO_W:0] bits;
+    logic [2:0] triple;
+    nco_digits_t digits;
+    bits = {nco, 1'b0};
+    for (int digit = 0; digit < NCO_DIGITS; digit++) begin
+      triple = bits[2*digit+:3];
+      digits[digit].one = triple[1] ^ triple[0];
+      digits[digit].two = (triple == 3'b100) || (triple == 3'b011);
+      digits[digit].negative = triple[2] && !(triple[1] && triple[0]);
+    end
+    return digits;
+  endfunction
+
+  // Multiply a sample by an encoded NCO value in one adder tree.
+  // A negative row is inverted and its plus one is added at the row position.
+  function automatic prod_t product(input logic [CS_W-1:0] sample, input nco_digits_t digits);
+    prod_t magnitude;
+    prod_t result;
+    result = '0;
+    for (int digit = 0; digit < NCO_DIGITS; digit++) begin
+      result[2*digit] = digits[digit].negative;
+    end
+    for (int digit = 0; digit < NCO_DIGITS; digit++) begin
+      if (digits[digit].two) begin
+        magnitude = MIX_W'($signed(sample)) <<< 1;
+      end else if (digits[digit].one) begin
+        magnitude = MIX_W'($signed(sample));
+      end else begin
+        magnitude = '0;
+      end
+      if (digits[digit].negative) begin
+        magnitude = ~magnitude;
+      end
+      result = result + (magnitude <<< (2 * digit));
+    end
+    return result;
   endfunction
 
   // Pass a product to the sum tree when its lane belongs to the group
@@ -58,7 +104,10 @@ module eqr_demod
   endfunction
 
   // Register stage 5 control
+  // The low lane mask is read from its replicated copies
+  /* verilator lint_off UNUSEDSIGNAL */
   acq_ctrl_t demod_ctrl_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic lanes_active_s4;
   logic demod_lanes_active_s5;
 
@@ -71,6 +120,31 @@ module eqr_demod
     end else begin
       demod_ctrl_s5         <= acq_demod_ctrl_s4_i;
       demod_lanes_active_s5 <= lanes_active_s4;
+    end
+  end
+
+  // Replicate the lane masks per product kind.
+  // One copy would drive close to 300 mask gates. The keep attribute stops synthesis from merging
+  // the copies.
+  localparam int KINDS = 4;
+  localparam int KIND_I_COS = 0;
+  localparam int KIND_Q_SIN = 1;
+  localparam int KIND_Q_COS = 2;
+  localparam int KIND_I_SIN = 3;
+
+  logic [KINDS-1:0][LANES-1:0] demod_lo_mask_s5;
+  logic [KINDS-1:0][LANES-1:0] demod_hi_mask_s5;
+
+  for (genvar kind = 0; kind < KINDS; kind++) begin : g_mask
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        demod_lo_mask_s5[kind] <= '0;
+        demod_hi_mask_s5[kind] <= '0;
+      end else begin
+        demod_lo_mask_s5[kind] <= acq_demod_ctrl_s4_i.lo_mask;
+        demod_hi_mask_s5[kind] <= acq_demod_ctrl_s4_i.hi_mask;
+      end
     end
   end
 
@@ -126,17 +200,26 @@ module eqr_demod
         .nco_demod_sin_s4_o(nco_demod_sin_s4[tone])
     );
 
-    // Multiply each lane by its own phase
+    // Encode each NCO value once for both of its products.
+    // The NCO registers then drive only the encoders, because as multiplicands they would fan out
+    // to over 130 loads.
+    nco_digits_t [LANES-1:0] cos_digits;
+    nco_digits_t [LANES-1:0] sin_digits;
+
     always_comb begin
       for (int lane = 0; lane < LANES; lane++) begin
-        lane_prod[lane].i_cos =
-            product(acq_demod_lanes_s4_i.sample_i[lane], nco_demod_cos_s4[tone][lane]);
-        lane_prod[lane].q_sin =
-            product(acq_demod_lanes_s4_i.sample_q[lane], nco_demod_sin_s4[tone][lane]);
-        lane_prod[lane].q_cos =
-            product(acq_demod_lanes_s4_i.sample_q[lane], nco_demod_cos_s4[tone][lane]);
-        lane_prod[lane].i_sin =
-            product(acq_demod_lanes_s4_i.sample_i[lane], nco_demod_sin_s4[tone][lane]);
+        cos_digits[lane] = booth_encode(nco_demod_cos_s4[tone][lane]);
+        sin_digits[lane] = booth_encode(nco_demod_sin_s4[tone][lane]);
+      end
+    end
+
+    // Multiply each lane by its phase
+    always_comb begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_prod[lane].i_cos = product(acq_demod_lanes_s4_i.sample_i[lane], cos_digits[lane]);
+        lane_prod[lane].q_sin = product(acq_demod_lanes_s4_i.sample_q[lane], sin_digits[lane]);
+        lane_prod[lane].q_cos = product(acq_demod_lanes_s4_i.sample_q[lane], cos_digits[lane]);
+        lane_prod[lane].i_sin = product(acq_demod_lanes_s4_i.sample_i[lane], sin_digits[lane]);
       end
     end
 
@@ -154,14 +237,14 @@ module eqr_demod
     // Mask the products first so that each sum stays one adder tree
     always_comb begin
       for (int lane = 0; lane < LANES; lane++) begin
-        low_cos_re[lane]  = masked(demod_ctrl_s5.lo_mask[lane], demod_prod_s5[lane].i_cos);
-        low_sin_re[lane]  = masked(demod_ctrl_s5.lo_mask[lane], demod_prod_s5[lane].q_sin);
-        low_cos_im[lane]  = masked(demod_ctrl_s5.lo_mask[lane], demod_prod_s5[lane].q_cos);
-        low_sin_im[lane]  = masked(demod_ctrl_s5.lo_mask[lane], demod_prod_s5[lane].i_sin);
-        high_cos_re[lane] = masked(demod_ctrl_s5.hi_mask[lane], demod_prod_s5[lane].i_cos);
-        high_sin_re[lane] = masked(demod_ctrl_s5.hi_mask[lane], demod_prod_s5[lane].q_sin);
-        high_cos_im[lane] = masked(demod_ctrl_s5.hi_mask[lane], demod_prod_s5[lane].q_cos);
-        high_sin_im[lane] = masked(demod_ctrl_s5.hi_mask[lane], demod_prod_s5[lane].i_sin);
+        low_cos_re[lane]  = masked(demod_lo_mask_s5[KIND_I_COS][lane], demod_prod_s5[lane].i_cos);
+        low_sin_re[lane]  = masked(demod_lo_mask_s5[KIND_Q_SIN][lane], demod_prod_s5[lane].q_sin);
+        low_cos_im[lane]  = masked(demod_lo_mask_s5[KIND_Q_COS][lane], demod_prod_s5[lane].q_cos);
+        low_sin_im[lane]  = masked(demod_lo_mask_s5[KIND_I_SIN][lane], demod_prod_s5[lane].i_sin);
+        high_cos_re[lane] = masked(demod_hi_mask_s5[KIND_I_COS][lane], demod_prod_s5[lane].i_cos);
+        high_sin_re[lane] = masked(demod_hi_mask_s5[KIND_Q_SIN][lane], demod_prod_s5[lane].q_sin);
+        high_cos_im[lane] = masked(demod_hi_mask_s5[KIND_Q_COS][lane], demod_prod_s5[lane].q_cos);
+        high_sin_im[lane] = masked(demod_hi_mask_s5[KIND_I_SIN][lane], demod_prod_s5[lane].i_sin);
       end
     end
 
