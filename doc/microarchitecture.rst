@@ -75,42 +75,20 @@ Every width after the ADC follows from the precision bound in the
 specification. The corrected sample carries 4 fraction bits (17 bits), the NCO
 20 bits, the window-cycle value D 20 bits, the weighted product 36 bits and the
 accumulator ``36 + log2(MAX_WINDOW)`` bits. Each multiplier is sized to its
-operands and each stage holds one row of multipliers or one adder tree ending
-in one carry-propagate adder.
+operands, and each stage holds one row of products or one adder tree ending in
+one carry-propagate adder. The multipliers of one tone are listed under
+`Synthesis results`_.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Multipliers
-     - Count
-   * - ``eqr_acq_front`` (shared by all tones)
-     - matrix entry x sample, 16 x 13
-     - 16
-   * - ``eqr_nco``, per tone
-     - frequency word x timestamp, 30 x 15 and 15 x 15, low halves only
-     - 2
-   * - ``eqr_nco``, per tone
-     - slope x bin offset, 17 x 15
-     - 8
-   * - ``eqr_demod``, per tone
-     - corrected sample x sine or cosine, 17 x 20
-     - 16
-   * - ``eqr_integ_lane``, per tone
-     - weight x D, 16 x 20
-     - 4
-   * - ``eqr_disc_lane``, per tone
-     - rotation, 16 x 19
-     - 4
-   * - ``eqr_disc_lane``, per tone
-     - boundary normals, 16 x 20
-     - 6
-   * - ``eqr_disc_lane``, per tone
-     - radius squares, 20 x 20
-     - 2
-
-The phase of each lane also needs the frequency word times a lane constant (8
-to 11), which synthesis builds from shifts and adds.
+The mixer's lane products and the discriminator's rotation and boundary
+products are written as radix-4 Booth rows. The NCO value and the calibration
+coefficients are Booth-encoded once into registers, and every row of both
+products of one output, with the rounding constant, the offset and the row
+corrections, is summed in one adder tree. Synthesis maps a plain product to its
+own multiplier with its own final adder, which left the discriminator's
+boundary stage 6 ns over the period. The discriminator also keeps a registered
+copy of its calibration, one cycle behind the active bank, which is safe
+because the bank swaps only while the datapath is empty, and one copy of u and
+v per boundary.
 
 Window cycles
 -------------
@@ -246,12 +224,12 @@ includes the SRAM macros. The full default build has not been measured yet.
      - Setup fast (ns)
      - Hold fast (ns)
    * - ``t1_eqr_demod``
-     - 151,231
+     - 135,602
      - none
-     - 1,704,043
-     - -2.845
+     - see below
+     - -3.081
      - 0.066
-     - 3.132
+     - see below
      - -0.086
    * - ``t1_eqr_integrator``
      - 15,737
@@ -262,13 +240,13 @@ includes the SRAM macros. The full default build has not been measured yet.
      - 2.259
      - -0.082
    * - ``t1_eqr_discriminator``
-     - 70,523
+     - 42,486
      - none
-     - 803,079
-     - -6.042
-     - 0.075
-     - 1.981
-     - -0.082
+     - see below
+     - -0.473
+     - 0.077
+     - see below
+     - -0.081
    * - ``seq`` (``eqr_sequencer``)
      - 45,074
      - 1 x 1P 1024x64
@@ -286,7 +264,12 @@ includes the SRAM macros. The full default build has not been measured yet.
      - 6.733
      - -0.256
 
-The multipliers of one tone, as listed by the runs above, are these.
+The demodulator and discriminator rows were measured after their products
+became Booth rows. Before that they were 151,231 and 70,523 cells at -2.845 ns
+and -6.042 ns. Their area and fast-corner setup were not recorded again.
+
+The multipliers of one tone are these. The rows marked as Booth rows are summed
+in the RTL and do not appear as multipliers in ``synth_multipliers.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -296,11 +279,11 @@ The multipliers of one tone, as listed by the runs above, are these.
      - Operands
      - Product
      - Source
-   * - Mixer
+   * - Mixer, Booth rows
      - 16
      - 17 x 20
      - 37
-     - ``eqr_demod.sv`` line 52
+     - ``eqr_demod.sv``, function ``product``
    * - NCO, correction
      - 8
      - 17 x 15
@@ -316,21 +299,21 @@ The multipliers of one tone, as listed by the runs above, are these.
      - 16 x 20
      - 36
      - ``eqr_integ_lane.sv`` line 99 to 102
-   * - Discriminator, rotation
+   * - Discriminator, rotation, Booth rows
      - 4
      - 16 x 19
      - 35
-     - ``eqr_disc_lane.sv`` line 233 to 236
-   * - Discriminator, boundaries
+     - ``eqr_disc_lane.sv``, function ``booth_row``
+   * - Discriminator, boundaries, Booth rows
      - 6
      - 16 x 20
      - 36
-     - ``eqr_disc_lane.sv`` line 280 and 281
+     - ``eqr_disc_lane.sv``, function ``booth_row``
    * - Discriminator, radius
      - 2
      - 20 x 20
      - 40
-     - ``eqr_disc_lane.sv`` line 290 and 291
+     - ``eqr_disc_lane.sv``, the squares of u and v
 
 Every product is Booth-encoded except the 32 x 3 one, which is below the
 4 x 4 operand size that Booth encoding takes and has a constant operand.
@@ -343,13 +326,15 @@ unit input carries the full 5.0 ns input delay, although at the top the same
 path starts at a register.
 
 * Demodulator: ``acq_demod_lanes_s4_i`` through a lane product into
-  ``demod_prod_s5`` at -2.845 ns, with 212 failing endpoints.
-
-* Discriminator: ``u_s10`` to ``distance_s11`` (boundary products and sum) at
-  -6.042 ns, with 192 failing endpoints. Of its 18.34 ns, 5.06 ns is the
-  clock-to-output of ``u_s10`` into the unbuffered operand fanout of three
-  Booth multipliers and a square, so the path still fails by about 1 ns once
-  that net is buffered.
+  ``demod_prod_s5`` at -3.081 ns. From a register, the NCO output
+  ``nco_demod_cos_s4`` or ``nco_demod_sin_s4`` into the lane products, the
+  worst slack is -0.065 ns, because each NCO bit drives 100 to 130 loads
+  unbuffered (2.1 ns clock-to-output).
+* Discriminator: the unit input ``cfg_disc_i`` (shift) through the stage-8
+  centring into ``x_s9`` at -0.473 ns. Register to register, the rotation
+  stage has +2.905 ns and the boundary stage +3.754 ns. Before the Booth rows,
+  ``u_s10`` to ``distance_s11`` was at -6.042 ns, 5.06 ns of it the
+  clock-to-output of ``u_s10`` into an unbuffered fanout of 307.
 * Sequencer: ``link_seq_head_i`` through ``u_peer`` into the trigger queue
   (``entry_time_q``) at -0.857 ns, with 1,314 failing endpoints.
 * Stream: ``m_axis_tready`` into the capture register ``ram_sample_s5`` at
