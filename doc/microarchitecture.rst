@@ -326,12 +326,15 @@ unit input carries the full 5.0 ns input delay, although at the top the same
 path starts at a register.
 
 * Demodulator: ``acq_demod_lanes_s4_i`` through a lane product into
-  ``demod_prod_s5`` at -3.081 ns. From a register, the NCO output
+  ``demod_prod_s5`` at -3.081 ns. From a register (register-to-register paths
+  of the same netlist, reported by OpenSTA by hand, as ``make synth`` lists only
+  the worst paths overall), the NCO output
   ``nco_demod_cos_s4`` or ``nco_demod_sin_s4`` into the lane products, the
   worst slack is -0.065 ns, because each NCO bit drives 100 to 130 loads
   unbuffered (2.1 ns clock-to-output).
 * Discriminator: the unit input ``cfg_disc_i`` (shift) through the stage-8
-  centring into ``x_s9`` at -0.473 ns. Register to register, the rotation
+  centring into ``x_s9`` at -0.473 ns. Register to register (reported the
+  same way), the rotation
   stage has +2.905 ns and the boundary stage +3.754 ns. Before the Booth rows,
   ``u_s10`` to ``distance_s11`` was at -6.042 ns, 5.06 ns of it the
   clock-to-output of ``u_s10`` into an unbuffered fanout of 307.
