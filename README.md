@@ -78,6 +78,11 @@ make lint test elab
 | `make synth`, `make pnr` | OpenROAD flow synthesis and timing, and layout unit by unit (outside CI) |
 | `make netlist-test` | the laid-out units' netlists from X in Icarus, and one top-level scenario with each netlist in place of its RTL (outside CI, after `make pnr`) |
 
+`make pnr` lays out one unit at a time at the default build size, because the
+whole block is far past what the flow routes in two hours. `PNR_UNITS` names
+the units (`eqr_link` and `eqr_stream` by default), each laid out from the one
+`syn/config.mk` and `syn/constraints.sdc`.
+
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
 Yices, GCC, Python 3 with NumPy and, for `synth` and `pnr`, the OpenROAD flow
 scripts with the IHP SG13G2 PDK.
@@ -107,3 +112,39 @@ Synthesis figures per unit and the multiplier list are in
 
 ## Known issues
 
+- Synthesis of the full default build (`make synth`) has not completed. Its
+  first run was still in Yosys after more than an hour, and the flow would
+  have taken about two hours, so no full-size cell count or timing is given.
+  The per-unit runs in `doc/microarchitecture.rst` stand in for it.
+- Per-tone logic is far above the estimate of the Eder-QRS architecture,
+  section Budgets. One tone of the demodulator (NCO and mixer) synthesizes to
+  135,602 cells and one tone of the discriminator to 42,486 (`make synth` unit
+  runs), so a full build is about 1.6 million cells.
+- The mixer's product stage misses the slow corner before placement by
+  0.065 ns register to register, because each NCO output bit drives 100 to 130
+  loads unbuffered. The discriminator's boundary stage, which missed by
+  6.04 ns, now has +3.75 ns. These were the second attempt at both paths. The
+  remaining fix is a copy of the NCO output registers per product, and a
+  layout of the demodulator has not been run to show whether placement
+  buffering closes it.
+- Paths that start at a unit input carry the port's 5 ns input delay in the
+  unit runs, where at the top level they start at a register: the demodulator
+  (-3.08 ns), the discriminator (-0.47 ns) and the sequencer's peer frame into
+  the trigger queue (-0.86 ns). Their top-level slack is not measured until
+  the full synthesis completes.
+- Layout has run only for `eqr_link` and `eqr_stream`. The link was laid out
+  with the earlier floorplan settings (core utilization 40%, density 0.60,
+  macro halo 20 um). The stream's first layout with those settings stopped in
+  global routing with 150 overflows next to its macro pins, and it was run
+  again with a 40 um halo, 35% utilization and density 0.55. The other units
+  have not been laid out.
+- The proof `stream_records` is bounded at depth 11, which holds one shot of
+  two tones but not a full shot queue or the wrap of its pointers.
+- The mutant table has no rows in the link or the stream. Rows leave the table
+  only when their line is gone, so the original draw's spread stands, and the
+  one row drawn this time went to the unit with the fewest rows of its class.
+- Two sequencer checker properties (`rtime_at_completion` and
+  `timeout_sets_flag_and_rtime`) look one cycle ahead and could fire falsely if
+  a reset falls between their two cycles. No run has shown it.
+- The radix-4 Booth encoder appears twice, in the mixer and in the
+  discriminator, once for each operand width.
