@@ -293,7 +293,7 @@ and Q6 changed it.
      - medium
      - The instruction's own abort wins over TIMEBASE and stop, HALT wins over
        stop, TIMEBASE wins over HALT, and LATE is checked before ORDER.
-     - ``seq-test``, ``tb:timebase_abort_pc``
+     - ``seq-test``, ``tb:timebase_abort_pc``, ``tb:abort_meetings``
    * - Q3
      - An abort in the cycle in which the queue head, due in the next cycle,
        moves to the output register. Whether the trigger leaves decides
@@ -302,7 +302,7 @@ and Q6 changed it.
      - The discard wins. The trigger never leaves and its window becomes an
        ABORTED null window. A trigger already in the output register leaves
        and keeps its window.
-     - ``seq-test``, ``tb:abort_discard``
+     - ``seq-test``, ``tb:abort_meetings``
    * - Q4
      - A TRIG stalled on a full queue while the head leaves. It could abort
        LATE in the cycle the entry frees or in the next one.
@@ -317,7 +317,7 @@ and Q6 changed it.
      - medium
      - A timeout sets RTIME to the timestamp of the cycle after the timeout,
        so a TRIG at RTIME + 3 on the timeout path is met.
-     - ``seq-test``, ``tb:wait_done_at_once``
+     - ``seq-test``, ``tb:timeout_path_first``
    * - Q6
      - WAIT on shot A with no BRANCH after it, a WAIT on shot B that times
        out, and a BRANCH on the timeout path. The BRANCH acts on shot A's
@@ -326,7 +326,7 @@ and Q6 changed it.
      - medium
      - A timeout clears BITS and LEAK and sets FLAGACC, so a BRANCH on the
        timeout path takes its flag policy.
-     - ``seq-test``, ``tb:wait_done_at_once``
+     - ``seq-test``, ``tb:timeout_path_first``, ``tb:fault_mix``
    * - Q7
      - A forward timebase jump leaves a trigger of the old timebase in the
        output register or at the queue head during the two cycles before the
@@ -334,7 +334,7 @@ and Q6 changed it.
      - medium
      - The trigger in the output register leaves in the jump cycle. A passed
        trigger never leaves and holds the queue head until the discard.
-     - ``tb:timebase_abort_pc``
+     - ``tb:jump_passed_head``, ``tb:timebase_abort_pc``
    * - Q8
      - "Whose next instruction is not the one after it" reads as the next in
        time or the next in address, which changes the successor's cycle after
