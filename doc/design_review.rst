@@ -8,8 +8,8 @@ below that held is fixed in the specification and the design, and names the
 test or run that covers it.
 
 Tests named ``tb:<name>`` are scenarios of the top-level testbench, run by
-``make tb-test``. ``integ-test``, ``nco-test`` and ``model-test`` are the unit
-and model tests of the same names.
+``make tb-test``. ``integ-test``, ``nco-test``, ``seq-test`` and
+``model-test`` are the unit and model tests of the same names.
 
 First review
 ------------
