@@ -192,10 +192,20 @@ named above.
 Mutant results
 --------------
 
-All 30 rows were run with ``scripts/mutants.py run`` at NUM_TONES 2,
-MAX_WINDOW 64 and NUM_PEERS 1. 20 were killed by the test first named in their
-row. Of the ten that survived, seven (M05, M06, M11, M13, M14, M21 and M28) were
-killed by scenarios written or chosen for them, which now stand in their rows.
+The table was drawn once. Two rows have left it since, because the datapath
+revision removed their lines (M18 in the NCO and M16 in the discriminator's
+boundary sum), and ``scripts/mutants.py refill`` drew one data row for each
+(M31 and M32) from the unit with the fewest rows of that class.
+``scripts/mutants.py prune`` finds such rows.
+
+After the datapath and sequencer changes, every row was run again with
+``scripts/mutants.py run`` at NUM_TONES 2, MAX_WINDOW 64 and NUM_PEERS 1, and
+the rows of the mixer and discriminator again after their products became
+Booth rows. 27 rows are killed by the test in their row. Two of these needed a
+new test. M31 (rounding of the corrected cosine) survived ``tb:eight_tones``
+and is killed by ``nco-test``, which checks the NCO bit for bit. M32 (a sign in
+the sum of the lanes that start a window cycle) survived ``tb:eight_tones``,
+whose windows start on lane 0, and is killed by ``tb:back_to_back_offsets``.
 The remaining three are handled as follows.
 
 .. list-table::
@@ -206,7 +216,7 @@ The remaining three are handled as follows.
      - Reason
    * - M17
      - proved equivalent (``scripts/mutants.py equiv --id M17 --top
-       eqr_acq_front``)
+       eqr_acq_front``), again on the revised front
      - The clamp returns the lower limit either way when the value equals it.
    * - M07
      - waived
@@ -220,6 +230,12 @@ The remaining three are handled as follows.
        jump inside the front. The sequencer flushes the front two cycles after
        every jump, and the flush recomputes the stored end from the windows
        that survive, so the block never acts on the stale end.
+
+M07 and M08 were also run against the abort and timebase scenarios
+(``abort_meetings``, ``timebase_abort_pc``, ``abort_discard``,
+``program_aborts``, ``timeout_path_first`` for M07, and ``timebase_jump``,
+``measure_at_jump``, ``jump_while_halted``, ``aborted_end_forgotten``,
+``jump_passed_head`` and ``timebase_abort_pc`` for M08), and both survived.
 
 Rows marked ``yes`` in the ``ci`` column are the killed rows, and ``make
 mutants`` runs them in CI.
