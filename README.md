@@ -113,9 +113,11 @@ Synthesis figures per unit and the multiplier list are in
 ## Known issues
 
 - Synthesis of the full default build (`make synth`) has not completed. Its
-  first run was still in Yosys after more than an hour, and the flow would
-  have taken about two hours, so no full-size cell count or timing is given.
-  The per-unit runs in `doc/microarchitecture.rst` stand in for it.
+  one run ended early in Yosys and was not repeated. From the one-tone run
+  times it needs about two hours, twice the hour aimed at, because every tone
+  is its own module copy after elaboration. No full-size cell count or timing
+  is given, and the per-unit runs in `doc/microarchitecture.rst` stand in for
+  it.
 - Per-tone logic is far above the estimate of the Eder-QRS architecture,
   section Budgets. One tone of the demodulator (NCO and mixer) synthesizes to
   135,602 cells and one tone of the discriminator to 42,486 (`make synth` unit
