@@ -100,7 +100,7 @@ scripts with the IHP SG13G2 PDK.
 | Resolution, one ADC LSB of constant input, full-scale real weight over MAX_WINDOW cycles | at least 8 LSB | 8 LSB | `make tb-test` (`precision_resolution`) |
 | NCO worst spur | 80 dB below the tone | 119.9 dB below the tone | `make nco-test` |
 | Fault mix, 2,000 shots on eight tones | no hang, no lost or duplicated record, no unflagged mismatch | none of these | `make tb-test` (`fault_mix`) |
-| Line and branch coverage of the RTL, default build | 90% | 99.9% of lines (1,451 of 1,452), 98.7% of branches (528 of 535), 15 of 15 cover points | `make coverage` |
+| Line and branch coverage of the RTL, default build | 90% | 99.9% of lines (1,537 of 1,538), 98.7% of branches (540 of 547), 16 of 16 cover points | `make coverage` |
 | Proofs at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 | pass | `link_rxq`, `seq_results` and `seq_wait` unbounded, `stream_records` bounded at depth 11 | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py` |
 | `m_axis_tready` slack at the slow corner, with its input delay | not negative | +5.65 ns, and no path to an SRAM pin | `make synth` (unit `eqr_stream`) |
