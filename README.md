@@ -105,6 +105,7 @@ scripts with the IHP SG13G2 PDK.
 | Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py` |
 | `m_axis_tready` slack at the slow corner, with its input delay | not negative | +5.65 ns, and no path to an SRAM pin | `make synth` (unit `eqr_stream`) |
 | Layout of `eqr_link`, default build | routed, no DRC, no negative slack at either corner | 16,221 cells, 0 router DRC violations, setup +2.25 ns slow and +5.48 ns fast, hold +0.47 ns slow and +0.19 ns fast | `make pnr` (`PNR_UNITS=eqr_link`) |
+| Layout of `eqr_stream`, default build | routed, no DRC, no negative slack at either corner | 23,533 cells and 6 two-port SRAM macros, 0 router DRC violations, setup +1.19 ns slow and +5.01 ns fast, hold -0.055 ns slow (1 endpoint) and -0.049 ns fast (3 endpoints), missed | `make pnr` (`PNR_UNITS=eqr_stream`) |
 | Netlist of `eqr_link` and `eqr_stream` from X | every control output known after reset, one top-level scenario passes | both pass (`link_exchange`, `backpressure`) | `make netlist-test` |
 
 Synthesis figures per unit and the multiplier list are in
@@ -140,6 +141,11 @@ Synthesis figures per unit and the multiplier list are in
   global routing with 150 overflows next to its macro pins, and it was run
   again with a 40 um halo, 35% utilization and density 0.55. The other units
   have not been laid out.
+- The second layout of `eqr_stream` routes with no DRC violation and meets
+  setup, but misses hold by up to 0.055 ns at the slow corner and 0.049 ns at
+  the fast corner, on capture data paths from `ram_sample_s5` into the data
+  inputs (`A_DIN`) of the capture SRAM macros. The flow's hold repair did not
+  fix these macro pins. This was the second attempt at the stream's layout.
 - The proof `stream_records` is bounded at depth 11, which holds one shot of
   two tones but not a full shot queue or the wrap of its pointers.
 - The mutant table has no rows in the link or the stream. Rows leave the table
