@@ -858,7 +858,7 @@ that cycle.
 
 MEASURE also stalls while the window queue is full, while fewer record credits
 than enabled tones are free, or while eight shots are armed whose records have
-not all entered the record FIFO. When it executes, it schedules the readout
+not all entered the record FIFO (see `Records`_ for when they enter). When it executes, it schedules the readout
 trigger, arms the window with the next shot id, writes that id to ``reg``,
 reserves one record credit per enabled tone, prepares the result slot of each
 enabled tone and increments the next shot id (mod 2^16). A tone mask with a
@@ -966,8 +966,15 @@ in that peer's receive queue:
 On completion BITS bit 0 is set for state 1 and LEAK bit 0 for state 2, and
 FLAGACC is set when the frame's flagged bit or a mark is set. LAST is not
 changed. RTIME, the timeout path and the timing of a joined BRANCH follow the
-rules of a WAIT on tones. Dropping and checking take one frame per cycle. A peer at or above NUM_PEERS, or a disabled
-peer, aborts with cause PROGRAM.
+rules of a WAIT on tones. Dropping and checking take one frame per cycle.
+
+A peer at or above NUM_PEERS, or a disabled peer, aborts with cause PROGRAM
+and the WAIT's address. The peer's enable is checked in every cycle from the
+WAIT's start up to the cycle before the next instruction executes, so a peer
+disabled in that span aborts the WAIT in the first cycle in which its
+PEER_ENABLE bit reads 0. This holds also after a frame has completed the WAIT
+while its joined BRANCH is still pending. BITS, LEAK, FLAGACC and RTIME keep
+what the completion loaded.
 
 BRANCH and policies
 ^^^^^^^^^^^^^^^^^^^
@@ -1077,8 +1084,12 @@ A frame dropped at a full queue still sets the last sequence number, so the
 frame after it counts nothing lost but carries the LOSS mark. A frame dropped
 for its CRC does not, so the next good frame also counts it as lost. The first
 good frame after reset, enable or a jump clears any mark owed by frames
-dropped before it. A pop by the sequencer in the same cycle makes room in a
-full queue.
+dropped before it. A frame is checked, and enters the queue, in the cycle
+after it was on the port. A pop by the sequencer in that cycle or in the cycle
+the frame was on the port makes room for it in a full queue.
+
+The CRC, LOST_FRAMES and QUEUE_OVERFLOW counters count a frame 2 cycles after
+it was on the port.
 
 A frame is taken only when its port is enabled both in the cycle it is on the
 port and in the next one. Frames on a disabled port are ignored, and disabling
@@ -1138,6 +1149,16 @@ within a shot. A record is two beats:
    * - 1
      - [63:32]
      - integrated Q, signed
+
+The record builder starts at most one record every other cycle, in shot
+order and in tone order within a shot. A record can start in the cycle after
+its result, or its null window, reaches the result slots (the cycle in which a
+WAIT would see it), and after the previous record of any shot started two or
+more cycles earlier. Its header beat enters the record FIFO in the cycle after
+the start and its IQ beat in the cycle after that. A shot leaves the count of
+eight armed shots 2 cycles after the IQ beat of its last record enters, so a
+MEASURE stalled only by that count executes in the fourth cycle after the
+start of that record.
 
 The record FIFO holds 256 beats, and MEASURE reserves space for its records
 before it arms (see `Trigger scheduling`_), so a record is never dropped. A
@@ -1254,7 +1275,7 @@ Global registers
 
 ``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set,
 starting the cycle after the status bit is set. ERROR is set whenever an
-error counter increments. SWAP is set when a swap has been applied.
+error event is counted, also when its counter is already at 0xFFFF. SWAP is set when a swap has been applied.
 
 Shadow calibration registers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1506,6 +1527,13 @@ Requests that meet
    * - A trigger leaving a full trigger queue and a TRIG or MEASURE
      - The TRIG or MEASURE stalls for that cycle. It can take the entry in the
        next cycle.
+   * - A frame reaching a full receive queue and a pop of that queue
+     - A pop in the cycle the frame is on the port or in the next cycle makes
+       room, and the frame enters the queue.
+   * - A peer WAIT and the disable of its peer
+     - The WAIT aborts with cause PROGRAM in the first cycle in which the peer
+       is disabled, up to the cycle before the next instruction executes (see
+       `WAIT on a peer`_).
    * - A window leaving a full window queue and a MEASURE
      - The MEASURE stalls for that cycle. It can take the entry in the next
        cycle.
