@@ -68,8 +68,6 @@ export MACRO_PLACE_HALO = 40 40
 # The macros need their own grid, which the platform grid lacks
 export PDN_TCL = $(EQR_ROOT)/syn/pdn.tcl
 
-# Timing repair. Hold is repaired to 0.4 ns before detailed routing. With 0.2 ns the
-# stream's capture SRAM data pins ended 0.05 ns short after routing, because the
-# routed wires and the macro clock pin differ from the global-route estimate.
-export HOLD_SLACK_MARGIN = 0.4
+# Timing repair
+export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100

@@ -38,3 +38,15 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 if {$::env(DESIGN_NAME) eq "eqr_top"} {
   set_false_path -from [get_ports rst_n]
 }
+
+# Repair hold into the SRAM macros with 0.45 ns of extra clock uncertainty at
+# their clock pins. Hold repair times the design on the global-route estimate,
+# which puts more wire delay on the register clock tree than on the macros' own
+# tree, and in the stream's layout the capture paths into the SRAM data pins
+# came out 0.37 ns below that estimate after detailed routing. The timing
+# reports of syn/sta.tcl remove this uncertainty again.
+set sram_macros [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
+if {[llength $sram_macros] > 0} {
+  set_clock_uncertainty -hold 0.45 \
+    [get_pins -of_objects $sram_macros -filter "direction == input && name =~ *_CLK"]
+}

@@ -18,6 +18,13 @@ if {$signoff} {
   set sta_recovery_removal_checks_enabled 0
 }
 
+# Time the SRAM macros without the extra hold uncertainty that only steers repair
+set sram_macros [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
+if {[llength $sram_macros] > 0} {
+  unset_clock_uncertainty -hold \
+    [get_pins -of_objects $sram_macros -filter "direction == input && name =~ *_CLK"]
+}
+
 set report_file $::env(REPORTS_DIR)/eqr_sta.rpt
 set path_count 500
 set report [open $report_file w]
