@@ -1,6 +1,7 @@
 # Netlist tests of the laid-out units
 
-NETLIST_UNITS ?= $(PNR_UNITS)
+# Every laid-out unit, whichever layout run made its netlist
+NETLIST_UNITS ?= eqr_link eqr_stream eqr_sequencer
 NETLIST_WORK ?= $(SYN_WORK)
 NETLIST_BUILD := $(BUILD)/netlist
 CELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
@@ -13,6 +14,7 @@ NETLIST_DEFINES := -DEQR_NUM_TONES=8 -DEQR_MAX_WINDOW=256 -DEQR_NUM_PEERS=7
 # Top-level scenario run with each unit's netlist in place of its RTL
 NETLIST_SCENARIO_eqr_link := link_exchange
 NETLIST_SCENARIO_eqr_stream := backpressure
+NETLIST_SCENARIO_eqr_sequencer := feedback_latency
 
 netlist_file = $(NETLIST_WORK)/$(1)/results/ihp-sg13g2/eqr/$(1)/1_2_yosys.v
 
@@ -21,10 +23,15 @@ sram_macros = $(sort $(shell grep -s -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(1)))
 sram_models = $(if $(call sram_macros,$(1)),$(foreach macro,$(call sram_macros,$(1)),$(SRAM_VERILOG)/$(macro).v) \
   $(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v)
 
-.PHONY: netlist-test
+.PHONY: netlist-test netlist-units
 
-netlist-test: $(addprefix netlist-reset-,$(NETLIST_UNITS)) $(addprefix netlist-top-,$(NETLIST_UNITS))
+netlist-test: netlist-units $(addprefix netlist-reset-,$(NETLIST_UNITS)) $(addprefix netlist-top-,$(NETLIST_UNITS))
 	@echo "netlist-test: passed on $(NETLIST_UNITS)"
+
+# A unit that make pnr lays out but that has no netlist test fails the run
+netlist-units:
+	@test -z "$(filter-out $(NETLIST_UNITS),$(PNR_UNITS))" || \
+	  { echo "netlist: no netlist test for $(filter-out $(NETLIST_UNITS),$(PNR_UNITS))"; exit 1; }
 
 netlist-present-%: syn-flow-check
 	@test -f $(call netlist_file,$*) || { echo "netlist: $(call netlist_file,$*) is missing, run make pnr first"; exit 1; }
@@ -46,6 +53,7 @@ netlist-reset-%: netlist-present-%
 # signals that synthesis renames. The SRAM models truncate one parameter, which
 # Verilator would stop on.
 netlist-top-%: netlist-present-%
+	@test -n "$(NETLIST_SCENARIO_$*)" || { echo "netlist: no top-level scenario for $*"; exit 1; }
 	@mkdir -p $(NETLIST_BUILD)
 	@python3 dv/netlist/cell_models.py $(CELL_VERILOG)/sg13g2_stdcell.v $(CELL_VERILOG)/sg13g2_udp.v \
 	  $(NETLIST_BUILD)/sg13g2_cells.v
