@@ -644,7 +644,7 @@ module eqr_sequencer_netlist_tb;
     longint peer_start;
     int shot;
 
-    // START loads TREF with the pulse cycle, and the first instruction runs 2 cycles later
+    // START loads TREF with the pulse cycle and runs the SET 2 cycles later, then the SETREF
     setref = pulse + 3;
     for (int k = 0; k < SHOTS; k++) begin
       shot  = int'(FIRST_SHOT) + k & 16'hFFFF;
