@@ -19,6 +19,9 @@ module eqr_seq_trig_queue_sva
   logic checks_on_q;
 
   // Hold the checks off in reset
+  // The reset clears this flag at once, so it is high at an edge only when no reset has fallen
+  // since the edge before. A property that spans edges requires it at each later edge, so that
+  // its first cycle may be the first one after reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checks_on_q <= 1'b0;
@@ -38,14 +41,17 @@ module eqr_seq_trig_queue_sva
       core_queue_insert_i |-> !entry_valid_q[TRIGQ_DEPTH-1] && !core_queue_conflict);
 
   // A released trigger is on the port in its own cycle
-  assert property (@(posedge clk) disable iff (!checks_on_q) pop ##1 (ts_i == $past(
+  release_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) pop ##1 checks_on_q && (ts_i == $past(
       ts_i
   ) + TS_W'(1)) |-> trig_valid && (ts_i == $past(
       entry_time_q[0]
   )));
 
   // Nothing leaves after a discard
-  assert property (@(posedge clk) disable iff (!checks_on_q) core_queue_discard_i |=> !trig_valid);
+  nothing_after_discard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_queue_discard_i ##1 checks_on_q |-> !trig_valid);
 
   cover property (@(posedge clk) disable iff (!checks_on_q) entry_valid_q[TRIGQ_DEPTH-1]);
 

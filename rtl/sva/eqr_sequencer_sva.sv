@@ -66,6 +66,9 @@ module eqr_sequencer_sva
   logic checks_on_q;
 
   // Hold the checks off in reset
+  // The reset clears this flag at once, so it is high at an edge only when no reset has fallen
+  // since the edge before. A property that spans edges requires it at each later edge, so that
+  // its first cycle may be the first one after reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checks_on_q <= 1'b0;
@@ -98,19 +101,20 @@ module eqr_sequencer_sva
       seq_acq_trig_left_valid_o |-> trig_valid);
 
   // Flush after every abort and stop
-  assert property (@(posedge clk) disable iff (!checks_on_q)
-      (any_abort || stop) |=> seq_acq_flush_o);
+  flush_after_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (any_abort || stop) ##1 checks_on_q |-> seq_acq_flush_o);
 
   // At most one pop per cycle
   assert property (@(posedge clk) disable iff (!checks_on_q) $onehot0(seq_link_pop_o));
 
   // Host notices are single pulses
-  assert property (@(posedge clk) disable iff (!checks_on_q)
-      seq_host_irq_abort_o |=> !seq_host_irq_abort_o);
-  assert property (@(posedge clk) disable iff (!checks_on_q)
-      seq_host_irq_halt_o |=> !seq_host_irq_halt_o);
-  assert property (@(posedge clk) disable iff (!checks_on_q)
-      seq_host_irq_stopped_o |=> !seq_host_irq_stopped_o);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_host_irq_abort_o ##1 checks_on_q |-> !seq_host_irq_abort_o);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_host_irq_halt_o ##1 checks_on_q |-> !seq_host_irq_halt_o);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_host_irq_stopped_o ##1 checks_on_q |-> !seq_host_irq_stopped_o);
 
   // WAIT never runs past its timeout
   assert property (@(posedge clk) disable iff (!checks_on_q)
@@ -171,8 +175,9 @@ module eqr_sequencer_sva
     wait_complete |-> pending && result_ready);
 
   timeout_path_at_t_plus_2 :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
-    timeout_due ##1 !leave |=> leave || (ir_valid && (ir_pc == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timeout_due ##1 (checks_on_q && !leave) ##1 checks_on_q
+      |-> leave || (ir_valid && (ir_pc == $past(
       ir[29:20], 2
   ))));
 
@@ -218,12 +223,14 @@ module eqr_sequencer_sva
       : ts - TS_W'(age) + TS_W'(RTIME_HOLD);
 
   rtime_at_completion :
-  assert property (@(posedge clk) disable iff (!checks_on_q) wait_complete |=> rtime == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wait_complete ##1 checks_on_q |-> rtime == $past(
       rtime_expected
   ));
 
   timeout_sets_flag_and_rtime :
-  assert property (@(posedge clk) disable iff (!checks_on_q) timeout_due |=> (rtime == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timeout_due ##1 checks_on_q |-> (rtime == $past(
       ts
   ) + TS_W'(1)) && (bits == '0) && (leak == '0) && flagacc);
 
@@ -275,8 +282,8 @@ module eqr_sequencer_sva
     wait_complete && !branch_word_q |-> ir_ram && !wait_resolves_branch);
 
   first_cycle_completion_then_branch :
-  cover property (@(posedge clk) disable iff (!checks_on_q)
-    wait_complete && !branch_word_q ##1 ir_valid && (ir[63:59] == OPCODE_BRANCH));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    wait_complete && !branch_word_q ##1 checks_on_q && ir_valid && (ir[63:59] == OPCODE_BRANCH));
 
   localparam int SLOT_W = $clog2(SLOTS);
 

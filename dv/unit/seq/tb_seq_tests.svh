@@ -1340,6 +1340,85 @@ task automatic test_reset_mid_run();
   end_test();
 endtask
 
+// Reset between the two cycles of a lookahead property
+typedef enum int {
+  EDGE_STOP,
+  EDGE_ABORT,
+  EDGE_RELEASE,
+  EDGE_TIMEOUT,
+  EDGE_COMPLETE
+} edge_event_e;
+
+// Read the term that starts the property at the coming edge
+function automatic bit edge_event_due(edge_event_e kind);
+  case (kind)
+    EDGE_STOP: return u_dut.stop;
+    EDGE_ABORT: return u_dut.any_abort;
+    EDGE_RELEASE: return u_dut.u_trig_queue.pop;
+    EDGE_TIMEOUT: return u_dut.u_sequencer_sva.timeout_due;
+    default: return u_dut.wait_complete;
+  endcase
+endfunction
+
+task automatic reset_between_case(edge_event_e kind, int later, bit pulse);
+  longint start;
+  int waited;
+  bit seen;
+  string reset_kind;
+  reset_kind = pulse ? "pulse" : "held";
+  begin_test($sformatf("reset %s after %s, %0d edges later", reset_kind, kind.name(), later));
+  program_words[0]  = seq_enc_setref(BASE_NOW, 0);
+  program_words[1]  = seq_enc_measure(BASE_TREF, 1, 1, 0, 0, 0, 1, 32, 100);
+  program_words[2]  = seq_enc_trig(BASE_TREF, 2, 2, 0, 120);
+  program_words[3]  = seq_enc_waituntil(10);
+  program_words[4]  = seq_enc_wait_tones(0, 1, 20, 8);
+  program_words[5]  = seq_enc_waituntil(1000);
+  program_words[6]  = seq_enc_halt();
+  program_words[20] = seq_enc_waituntil(1000);
+  program_words[21] = seq_enc_halt();
+  load_program();
+  start_program(0, start);
+  start = start + 2;
+  if (kind == EDGE_COMPLETE) plan_result(start + 11 + 3, 0, 0, 1, 0);
+
+  // Find the cycle whose edge starts the property
+  waited = 0;
+  seen   = 1'b0;
+  while (!seen && waited < 200) begin
+    step();
+    if (kind == EDGE_STOP && longint'(ts) >= start + 50) host_stop = 1'b1;
+    if (kind == EDGE_ABORT && longint'(ts) == start + 50) tb_jump = 1'b1;
+    #1 seen = edge_event_due(kind);
+    waited++;
+  end
+  check(seen, $sformatf("%s never came", kind.name()));
+
+  // Assert reset after that edge and before the one that checks it
+  repeat (later + 1) step();
+  rst_n = 1'b0;
+  if (pulse) begin
+    #1 rst_n = 1'b1;
+  end else begin
+    run_cycles(3);
+    rst_n = 1'b1;
+  end
+  check(seq_state == ST_HALTED && next_shot == 0, "state or shot id survived reset");
+  run_cycles(80);
+  check(trig_log.size() == 0, "trigger issued after reset");
+  check(irq_abort_count == 0 && irq_halt_count == 0 && irq_stopped_count == 0,
+        "interrupt after reset");
+  end_test();
+endtask
+
+task automatic test_reset_between_cycles();
+  for (int kind = EDGE_STOP; kind <= EDGE_COMPLETE; kind++) begin
+    reset_between_case(edge_event_e'(kind), 0, 1'b0);
+    reset_between_case(edge_event_e'(kind), 0, 1'b1);
+  end
+  reset_between_case(EDGE_TIMEOUT, 1, 1'b0);
+  reset_between_case(EDGE_TIMEOUT, 1, 1'b1);
+endtask
+
 // BRANCH after a WAIT done at start, to a target the prefetch buffer does not hold
 task automatic test_far_target();
   longint pulse;
@@ -1526,4 +1605,5 @@ task automatic run_suite();
   test_program_errors();
   test_null_results();
   test_reset_mid_run();
+  test_reset_between_cycles();
 endtask
