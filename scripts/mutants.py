@@ -60,6 +60,7 @@ DATAPATH_FILES = {
     "eqr_acq_front.sv",
     "eqr_nco.sv",
     "eqr_demod.sv",
+    "eqr_demod_tone.sv",
     "eqr_integ_lane.sv",
     "eqr_disc_lane.sv",
 }
@@ -182,7 +183,7 @@ def draw(args):
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for row, kind in picked:
         name, number, unit = row.split("\t")
         with open(os.path.join(ROOT, "rtl", name)) as handle:
@@ -230,25 +231,100 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def line_present(row):
-    path = os.path.join(ROOT, row["file"])
-    if not os.path.exists(path):
-        return False
-    with open(path) as handle:
-        matches = [text for text in handle.read().split("\n") if text.strip() == row["old"]]
-    return len(matches) >= int(row["occurrence"])
+def listed_files():
+    with open(os.path.join(ROOT, "rtl", "eqr.f")) as handle:
+        return [line.split("//", 1)[0].strip() for line in handle if line.split("//", 1)[0].strip()]
+
+
+def copies(path, old, revision=None):
+    # Line numbers of the text in a file, now or at a commit
+    if revision is None:
+        full = os.path.join(ROOT, path)
+        if not os.path.exists(full):
+            return []
+        with open(full) as handle:
+            lines = handle.read().split("\n")
+    else:
+        shown = subprocess.run(["git", "-C", ROOT, "show", f"{revision}:{path}"],
+                               capture_output=True, text=True)
+        if shown.returncode != 0:
+            return []
+        lines = shown.stdout.split("\n")
+    return [number for number, text in enumerate(lines, 1) if text.strip() == old]
+
+
+def table_revision():
+    # The last commit of the table, against which a moved line is recognized
+    found = subprocess.run(["git", "-C", ROOT, "log", "-1", "--format=%H", "--", "dv/mutants/mutants.tsv"],
+                           capture_output=True, text=True)
+    if found.returncode != 0 or not found.stdout.strip():
+        return None
+    return found.stdout.strip()
+
+
+def locate(row, moved, revision):
+    # Give the file, line and occurrence of the row's text, None when it is gone, or the reason
+    # when more than one file may have taken it
+    occurrence = int(row["occurrence"])
+    found = copies(row["file"], row["old"])
+    if len(found) >= occurrence:
+        return row["file"], found[occurrence - 1], occurrence
+
+    # Copies left in the file keep their order, and the row is among those that moved
+    remaining = occurrence - len(found)
+    if row["file"] in moved:
+        targets = [name for name in moved[row["file"]] if copies(name, row["old"])]
+    else:
+        if revision is None:
+            return "the table has no commit to compare with, pass --moved"
+        # A file takes the row only if the text is new there since the table was committed
+        targets = [name for name in listed_files()
+                   if name != row["file"] and copies(name, row["old"])
+                   and not copies(name, row["old"], revision)]
+    if not targets:
+        return None
+    if len(targets) > 1:
+        return "text moved to " + ", ".join(targets) + ", pass --moved"
+    lines = copies(targets[0], row["old"])
+    if len(lines) < remaining:
+        return None
+    return targets[0], lines[remaining - 1], remaining
 
 
 def prune(args):
-    # Drop rows whose line is gone from the RTL
+    # Drop rows whose line is gone, follow lines that moved unchanged to another file
     rows = read_table()
+    moved = {}
+    for pair in args.moved:
+        old, new = pair.split("=", 1)
+        moved.setdefault(old, []).append(new)
+    revision = args.since or table_revision()
     kept = []
+    undecided = 0
+    renumbered = 0
     for row in rows:
-        if line_present(row):
-            kept.append(row)
-        else:
+        place = locate(row, moved, revision)
+        if place is None:
             print(f"mutants: {row['id']} {row['file']}:{row['line']} line gone, row leaves the table")
+            continue
+        if isinstance(place, str):
+            print(f"mutants: {row['id']} {row['file']}:{row['line']} undecided, {place}")
+            undecided += 1
+            kept.append(row)
+            continue
+        name, number, occurrence = place
+        if name != row["file"]:
+            print(f"mutants: {row['id']} {row['file']}:{row['line']} moved to {name}:{number}")
+            row["unit"] = unit_of(os.path.basename(name)) or row["unit"]
+        elif row["line"] != str(number):
+            renumbered += 1
+        row["file"], row["line"], row["occurrence"] = name, str(number), str(occurrence)
+        kept.append(row)
+    if undecided:
+        print(f"mutants: {undecided} rows undecided, table left unchanged")
+        return 1
     write_table(kept)
+    print(f"mutants: {renumbered} rows took their current line number")
     print(f"mutants: table has {len(kept)} rows")
     return 0
 
@@ -270,7 +346,12 @@ def refill(args):
             by_unit.setdefault(unit, []).append(entry)
         for unit in by_unit:
             by_unit[unit] = shuf(by_unit[unit], len(by_unit[unit]), args.seed + unit)
-        print(f"mutants: drawing {missing} {kind} rows from {len(by_unit)} units")
+        counts = {unit: sum(1 for row in rows if row["unit"] == unit) for unit in by_unit}
+        order = sorted(counts, key=lambda unit: (counts[unit], unit))
+        listing = ", ".join(f"{unit} {counts[unit]}" for unit in order)
+        print(f"mutants: drawing {missing} {kind} rows, units by rows held: {listing}")
+
+        # Take the next line of the unit that holds the fewest rows, ties by name
         while missing > 0 and any(by_unit.values()):
             counts = {unit: sum(1 for row in rows if row["unit"] == unit) for unit in by_unit}
             unit = min((unit for unit in by_unit if by_unit[unit]), key=lambda unit: (counts[unit], unit))
@@ -299,7 +380,7 @@ def refill(args):
                 "ci": "no",
             })
             taken.add(("rtl/" + name, text.strip()))
-            print(f"mutants: M{next_id:02d} {unit} rtl/{name}:{number} {operator}")
+            print(f"mutants: M{next_id:02d} {kind} {unit} rtl/{name}:{number} {operator}")
             next_id += 1
             missing -= 1
     write_table(rows)
@@ -431,7 +512,9 @@ def equiv(args):
 
 
 def main():
+    global TABLE
     parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=TABLE, help="mutant table, dv/mutants/mutants.tsv unless given")
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
@@ -441,7 +524,11 @@ def main():
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--jobs", type=int, default=4)
-    sub.add_parser("prune")
+    prune_parser = sub.add_parser("prune")
+    prune_parser.add_argument("--moved", action="append", default=[], metavar="OLD=NEW",
+                              help="RTL file that took lines of another, both as listed in rtl/eqr.f")
+    prune_parser.add_argument("--since", default=None,
+                              help="commit to compare with, the table's last commit unless given")
     refill_parser = sub.add_parser("refill")
     refill_parser.add_argument("--count", type=int, default=30)
     refill_parser.add_argument("--seed", default="eqr")
@@ -451,6 +538,7 @@ def main():
     equiv_parser.add_argument("--files", required=True)
     equiv_parser.add_argument("--jobs", type=int, default=6)
     args = parser.parse_args()
+    TABLE = os.path.abspath(args.table)
     if args.command == "draw":
         return draw(args)
     if args.command == "equiv":
