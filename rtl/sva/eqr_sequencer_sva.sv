@@ -174,12 +174,14 @@ module eqr_sequencer_sva
   assert property (@(posedge clk) disable iff (!checks_on_q)
     wait_complete |-> pending && result_ready);
 
+  // Keep leave out of the consequent, because Verilator does not check a consequent joined
+  // by || after a multi-cycle antecedent
   timeout_path_at_t_plus_2 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    timeout_due ##1 (checks_on_q && !leave) ##1 checks_on_q
-      |-> leave || (ir_valid && (ir_pc == $past(
+    timeout_due ##1 (checks_on_q && !leave) ##1 (checks_on_q && !leave)
+      |-> ir_valid && (ir_pc == $past(
       ir[29:20], 2
-  ))));
+  )));
 
   // Tie the WAIT state to the cycle count, as the induction invariants of the proof do
   helper_wait_count :
