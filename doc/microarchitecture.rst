@@ -108,7 +108,11 @@ Null windows
 Null windows never enter the datapath. The front retires them from its window
 queue as events carrying the tag and the cause, at most one per cycle, in arm
 order. A null window behind a real window retires only after that window has
-opened. The events go to the sequencer's result slots and to the record
+opened. A COLLISION window holds its entry like a window that opens and retires
+in the cycle after its first sample was on the ADC port. Two windows can start
+in one ADC cycle, so when the one behind a COLLISION window is due in that
+cycle, it opens as the COLLISION window retires, and both leave the queue
+together. The events go to the sequencer's result slots and to the record
 builder. The record builder restores the specification's order from the shot
 order of MEASURE, which the sequencer passes to it when it arms a window, so a
 null window's records always follow the records of the windows armed before

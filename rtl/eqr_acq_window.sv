@@ -103,15 +103,22 @@ module eqr_acq_window
   // verilator lint_off UNUSEDSIGNAL
   // The head's trigger mark matters only to a flush, which reads every slot.
   entry_t                         head;
+  entry_t                         second;
+  entry_t                         opener;
   // verilator lint_on UNUSEDSIGNAL
   logic                           head_valid;
-  logic                           head_real;
+  logic                           head_timed;
   logic                           head_due;
   logic                           head_late;
   logic                           head_can_open;
+  logic                           open_head;
+  logic                           second_due;
+  logic                           second_can_open;
+  logic                           open_second;
+  logic      [         PTR_W-1:0] opener_slot;
   logic                           open_new;
   logic                           retire;
-  logic                           pop;
+  logic      [               1:0] pop_count;
   logic                           ready_q;
 
   logic                           stored_valid_q;
@@ -190,7 +197,8 @@ module eqr_acq_window
     end
   end
 
-  // Resolve collision, abort and timebase
+  // Resolve collision, abort and timebase. A colliding window is queued as not yet null, so that
+  // it keeps its entry up to its first sample like a window that opens.
   assign arm_left_now_b = seq_acq_trig_left_valid_i
       && (arm_entry_b.tag.shot == seq_acq_trig_left_shot_i);
   assign arm_collide_b = stored_valid_q
@@ -205,7 +213,7 @@ module eqr_acq_window
   always_comb begin
     arm_resolved_b = arm_entry_b;
     arm_resolved_b.left = arm_entry_b.left || arm_left_now_b;
-    arm_resolved_b.is_null = !arm_real_b;
+    arm_resolved_b.is_null = arm_null_timebase_b || arm_null_aborted_b;
     arm_resolved_b.cause = '{
         timebase: arm_null_timebase_b,
         aborted: arm_null_aborted_b,
@@ -216,9 +224,9 @@ module eqr_acq_window
   // Look at the queue head
   assign head_valid = queue_count_q != '0;
   assign head = queue_q[queue_head_q];
-  assign head_real = head_valid && !head.is_null;
-  assign head_due = head_real && live_s1_i && !tb_jump_s1_i && (head.first_cycle == ts_s1_i);
-  assign head_late = head_real && live_s1_i && !tb_jump_s1_i && (head.first_cycle < ts_s1_i);
+  assign head_timed = head_valid && !head.is_null;
+  assign head_due = head_timed && live_s1_i && !tb_jump_s1_i && (head.first_cycle == ts_s1_i);
+  assign head_late = head_timed && live_s1_i && !tb_jump_s1_i && (head.first_cycle < ts_s1_i);
 
   // Continue the open window
   assign open_last = open_q && (open_index_q == open_final_q);
@@ -232,12 +240,24 @@ module eqr_acq_window
   // (a window armed soon after a jump that meets one opened before it) retires as COLLISION.
   assign head_can_open = !open_q
       || (open_last && open_lane_q != 2'd0 && head.first_lane >= open_lane_q);
-  assign open_new = head_due && head_can_open;
-  assign retire = head_valid && (head.is_null || (head_due && !head_can_open) || head_late);
-  assign pop = open_new || retire;
+  assign open_head = head_due && head_can_open && !head.cause.collision;
+  assign retire = head_valid && (head.is_null || (head_due && !open_head) || head_late);
+
+  // Open the window behind a colliding head that leaves now. Two windows can share the ADC cycle of
+  // their first samples, and the one that does not collide must still open on time.
+  assign second = queue_q[queue_head_q+PTR_W'(1'b1)];
+  assign second_due = retire && head_timed && head.cause.collision && queue_count_q > COUNT_W'(1'b1)
+      && !second.is_null && !second.cause.collision && (second.first_cycle == ts_s1_i);
+  assign second_can_open = !open_q
+      || (open_last && open_lane_q != 2'd0 && second.first_lane >= open_lane_q);
+  assign open_second = second_due && second_can_open;
+  assign open_new = open_head || open_second;
+  assign opener = open_second ? second : head;
+  assign opener_slot = queue_head_q + PTR_W'(open_second);
+  assign pop_count = 2'(retire) + 2'(open_new);
   assign new_timebase = |jump_history_q;
-  assign new_lo_mask = (open_new && head.first_lane == 2'd0) ? '1 : '0;
-  assign new_hi_mask = (open_new && head.first_lane != 2'd0) ? ~low_lanes(head.first_lane) : '0;
+  assign new_lo_mask = (open_new && opener.first_lane == 2'd0) ? '1 : '0;
+  assign new_hi_mask = (open_new && opener.first_lane != 2'd0) ? ~low_lanes(opener.first_lane) : '0;
 
   // Describe the lanes of this ADC cycle
   always_comb begin
@@ -245,7 +265,7 @@ module eqr_acq_window
     win_ctrl_s1_o.lo_mask = open_lo_mask | new_lo_mask;
     win_ctrl_s1_o.hi_mask = open_hi_mask | new_hi_mask;
     win_ctrl_s1_o.lo_flags.timebase = open_q ? open_timebase_now : (open_new && new_timebase
-        && head.first_lane == 2'd0);
+        && opener.first_lane == 2'd0);
     win_ctrl_s1_o.hi_flags.timebase = (open_hi_mask != '0 && open_timebase_now)
         || (new_hi_mask != '0 && new_timebase);
     if (open_q) begin
@@ -257,9 +277,9 @@ module eqr_acq_window
     end else if (new_lo_mask != '0) begin
       win_ctrl_s1_o.meta.valid = 1'b1;
       win_ctrl_s1_o.meta.first = 1'b1;
-      win_ctrl_s1_o.meta.last  = head.length == LEN_W'(1'b1);
+      win_ctrl_s1_o.meta.last  = opener.length == LEN_W'(1'b1);
       win_ctrl_s1_o.meta.index = '0;
-      win_ctrl_s1_o.meta.tag   = head.tag;
+      win_ctrl_s1_o.meta.tag   = opener.tag;
     end
   end
 
@@ -278,9 +298,9 @@ module eqr_acq_window
     if (new_hi_mask != '0) begin
       win_cap_hi_s1_o.valid   = 1'b1;
       win_cap_hi_s1_o.first   = 1'b1;
-      win_cap_hi_s1_o.column  = head.first_lane;
-      win_cap_hi_s1_o.capture = head.tag.capture;
-      win_cap_hi_s1_o.shot    = head.tag.shot;
+      win_cap_hi_s1_o.column  = opener.first_lane;
+      win_cap_hi_s1_o.capture = opener.tag.capture;
+      win_cap_hi_s1_o.shot    = opener.tag.shot;
     end else if (open_hi_mask != '0) begin
       win_cap_hi_s1_o.valid   = 1'b1;
       win_cap_hi_s1_o.row     = open_index_q[KIDX_W-1:0] + KIDX_W'(1'b1);
@@ -313,13 +333,13 @@ module eqr_acq_window
       open_last_cycle_q <= '0;
     end else if (live_s1_i) begin
       if (open_new) begin
-        open_q            <= !(head.first_lane == 2'd0 && head.length == LEN_W'(1'b1));
-        open_lane_q       <= head.first_lane;
-        open_index_q      <= (head.first_lane == 2'd0) ? LEN_W'(1'b1) : '0;
-        open_final_q      <= head.length - LEN_W'(1'b1);
-        open_tag_q        <= head.tag;
+        open_q            <= !(opener.first_lane == 2'd0 && opener.length == LEN_W'(1'b1));
+        open_lane_q       <= opener.first_lane;
+        open_index_q      <= (opener.first_lane == 2'd0) ? LEN_W'(1'b1) : '0;
+        open_final_q      <= opener.length - LEN_W'(1'b1);
+        open_tag_q        <= opener.tag;
         open_timebase_q   <= new_timebase;
-        open_last_cycle_q <= head.last_cycle;
+        open_last_cycle_q <= opener.last_cycle;
       end else if (open_last) begin
         open_q <= 1'b0;
       end else if (open_q) begin
@@ -361,12 +381,14 @@ module eqr_acq_window
         if (queue_live[slot]) begin
           queue_q[slot].left <= queue_q[slot].left || queue_left_now[slot];
 
-          // The head that opens this cycle has left, whatever else happens
-          if (!queue_q[slot].is_null && !(open_new && PTR_W'(unsigned'(slot)) == queue_head_q)) begin
+          // The window that opens this cycle has left, whatever else happens. A colliding window
+          // keeps its cause, and a jump only lets it leave at once.
+          if (!queue_q[slot].is_null && !(open_new && PTR_W'(unsigned'(slot)) == opener_slot)) begin
             if (tb_jump_s1_i) begin
               queue_q[slot].is_null <= 1'b1;
-              queue_q[slot].cause   <= CAUSE_TIMEBASE;
-            end else if (seq_acq_flush_i && !(queue_q[slot].left || queue_left_now[slot])) begin
+              queue_q[slot].cause   <= queue_q[slot].cause.collision ? CAUSE_COLLISION : CAUSE_TIMEBASE;
+            end else if (seq_acq_flush_i && !queue_q[slot].cause.collision
+                && !(queue_q[slot].left || queue_left_now[slot])) begin
               queue_q[slot].is_null <= 1'b1;
               queue_q[slot].cause   <= CAUSE_ABORTED;
             end
@@ -376,14 +398,14 @@ module eqr_acq_window
       if (arm_valid_b) begin
         queue_q[queue_tail] <= arm_resolved_b;
       end
-      if (pop) begin
-        queue_head_q <= queue_head_q + PTR_W'(1'b1);
+      if (pop_count != '0) begin
+        queue_head_q <= queue_head_q + PTR_W'(pop_count);
       end
       queue_count_q <= queue_count_next;
     end
   end
 
-  assign queue_count_next = queue_count_q + COUNT_W'(arm_valid_b) - COUNT_W'(pop);
+  assign queue_count_next = queue_count_q + COUNT_W'(arm_valid_b) - COUNT_W'(pop_count);
 
   // Count the arm pipeline against the queue depth
   always_ff @(posedge clk or negedge rst_n) begin
@@ -417,7 +439,8 @@ module eqr_acq_window
       logic [PTR_W-1:0] slot;
       slot = queue_head_q + PTR_W'(unsigned'(position));
       queue_survives[position] = queue_live[slot] && !queue_q[slot].is_null
-          && (queue_q[slot].left || queue_left_now[slot] || (position == 0 && open_new));
+          && !queue_q[slot].cause.collision
+          && (queue_q[slot].left || queue_left_now[slot] || (open_new && slot == opener_slot));
       if (queue_survives[position]) begin
         restore_valid = 1'b1;
         restore_last  = last_sample(queue_q[slot].last_cycle, queue_q[slot].first_lane);

@@ -24,21 +24,25 @@ module eqr_acq_front_sva
     input logic       [LANES-1:0]            adc_ovr_s1,
     input cap_tap_t                          tap_s4,
 
-    input logic       win_valid,
-    input logic       win_ready,
-    input logic       push,
-    input logic       arm_valid_a,
-    input logic       arm_valid_b,
-    input logic       arm_real_b,
-    input logic       arm_collide_b,
-    input logic [2:0] queue_count,
-    input logic       head_valid,
-    input logic       head_null,
-    input logic       open_q,
-    input logic       open_last,
-    input logic       open_new,
-    input logic       retire,
-    input logic [7:0] jump_history
+    input logic            win_valid,
+    input logic            win_ready,
+    input logic            push,
+    input logic            arm_valid_a,
+    input logic            arm_valid_b,
+    input logic            arm_real_b,
+    input logic            arm_collide_b,
+    input logic [     2:0] queue_count,
+    input logic            head_valid,
+    input logic            head_null,
+    input logic            head_collision,
+    input logic            head_due,
+    input logic [TS_W-1:0] head_first_cycle,
+    input logic            open_q,
+    input logic            open_last,
+    input logic            open_new,
+    input logic            open_second,
+    input logic            retire,
+    input logic [     7:0] jump_history
 );
 
   localparam logic [2:0] DEPTH = 3'(unsigned'(WINQ_DEPTH));
@@ -185,8 +189,18 @@ module eqr_acq_front_sva
   every_window_leaves_once :
   assert property (@(posedge clk) disable iff (!checking_q) (pushed_q - left_q) == 8'(outstanding));
 
-  one_leave_per_cycle :
-  assert property (@(posedge clk) disable iff (!checking_q) !(open_new && retire));
+  second_leaves_behind_collision :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (open_new && retire) |-> (open_second && !head_null && head_collision));
+
+  collision_leaves_at_first_sample :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (head_valid && !head_null && head_collision && retire)
+      |-> (live_s1 && !tb_jump_s1 && head_first_cycle <= ts_s1));
+
+  due_collision_leaves :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (head_due && head_collision) |-> (retire && !(open_new && !open_second)));
 
   null_head_retires :
   assert property (@(posedge clk) disable iff (!checking_q) (head_valid && head_null) |-> retire);
@@ -366,37 +380,41 @@ module eqr_acq_front_sva
 endmodule
 
 bind eqr_acq_front eqr_acq_front_sva u_acq_front_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .live_s1      (live_s1),
-    .adc_valid_s1 (adc_valid_s1),
-    .cfg_front    (cfg_front_i),
-    .adc_i_s1     (adc_i_s1),
-    .adc_q_s1     (adc_q_s1),
-    .adc_ovr_s1   (adc_ovr_s1),
-    .tap_s4       (tap_s4),
-    .tb_jump_s1   (tb_jump_s1),
-    .acq_tb_jump  (acq_tb_jump_o),
-    .acq_err      (acq_err_o),
-    .acq_busy     (acq_busy_o),
-    .lanes_s4     (lanes_s4),
-    .ctrl_s4      (ctrl_s4),
-    .null_valid   (acq_null_o.valid),
-    .null_cause   (acq_null_o.cause),
-    .ts_s1        (ts_s1),
-    .win_valid    (seq_acq_win_valid_i),
-    .win_ready    (acq_seq_win_ready_o),
-    .push         (u_window.push),
-    .arm_valid_a  (u_window.arm_valid_a),
-    .arm_valid_b  (u_window.arm_valid_b),
-    .arm_real_b   (u_window.arm_real_b),
-    .arm_collide_b(u_window.arm_collide_b),
-    .queue_count  (u_window.queue_count_q),
-    .head_valid   (u_window.head_valid),
-    .head_null    (u_window.head.is_null),
-    .open_q       (u_window.open_q),
-    .open_last    (u_window.open_last),
-    .open_new     (u_window.open_new),
-    .retire       (u_window.retire),
-    .jump_history (u_window.jump_history_q)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .live_s1         (live_s1),
+    .adc_valid_s1    (adc_valid_s1),
+    .cfg_front       (cfg_front_i),
+    .adc_i_s1        (adc_i_s1),
+    .adc_q_s1        (adc_q_s1),
+    .adc_ovr_s1      (adc_ovr_s1),
+    .tap_s4          (tap_s4),
+    .tb_jump_s1      (tb_jump_s1),
+    .acq_tb_jump     (acq_tb_jump_o),
+    .acq_err         (acq_err_o),
+    .acq_busy        (acq_busy_o),
+    .lanes_s4        (lanes_s4),
+    .ctrl_s4         (ctrl_s4),
+    .null_valid      (acq_null_o.valid),
+    .null_cause      (acq_null_o.cause),
+    .ts_s1           (ts_s1),
+    .win_valid       (seq_acq_win_valid_i),
+    .win_ready       (acq_seq_win_ready_o),
+    .push            (u_window.push),
+    .arm_valid_a     (u_window.arm_valid_a),
+    .arm_valid_b     (u_window.arm_valid_b),
+    .arm_real_b      (u_window.arm_real_b),
+    .arm_collide_b   (u_window.arm_collide_b),
+    .queue_count     (u_window.queue_count_q),
+    .head_valid      (u_window.head_valid),
+    .head_null       (u_window.head.is_null),
+    .head_collision  (u_window.head.cause.collision),
+    .head_due        (u_window.head_due),
+    .head_first_cycle(u_window.head.first_cycle),
+    .open_q          (u_window.open_q),
+    .open_last       (u_window.open_last),
+    .open_new        (u_window.open_new),
+    .open_second     (u_window.open_second),
+    .retire          (u_window.retire),
+    .jump_history    (u_window.jump_history_q)
 );
