@@ -590,7 +590,8 @@ Timebase jumps
 At a timebase jump the block:
 
 * flags the open window, if any, TIMEBASE, and lets it run to its length;
-* retires every queued window as a TIMEBASE null window;
+* retires every queued window as a TIMEBASE null window, except a window
+  already judged COLLISION, which keeps that cause;
 * discards every queued trigger and, if the program is running, aborts it with
   cause TIMEBASE;
 * empties every peer receive queue and makes the next frame of each enabled
