@@ -576,6 +576,9 @@ never opens on the feedline. A window becomes null when:
   (ABORTED);
 * a timebase jump happens while it is queued (TIMEBASE).
 
+A window judged COLLISION when it is armed keeps that cause, also when its
+trigger is discarded or a jump follows.
+
 The previous window's end is forgotten at a timebase jump, so the first window
 armed after a jump is not judged against the windows before it. Only one
 window can be open, so a window whose first sample comes while a window from
