@@ -8,6 +8,7 @@ rtl/eqr_acq_window.sv
 rtl/eqr_acq_front.sv
 rtl/eqr_nco_table.sv
 rtl/eqr_nco.sv
+rtl/eqr_demod_tone.sv
 rtl/eqr_demod.sv
 rtl/eqr_integ_lane.sv
 rtl/eqr_integrator.sv

@@ -23,86 +23,6 @@ module eqr_demod
     output logic                    demod_busy_o
 );
 
-  // Sum exactly. The eight products of a window cycle are each below 2^35 in magnitude, so their
-  // sum with the rounding constant fits two bits above one product.
-  localparam int SUM_W = MIX_W + 2;
-
-  localparam int NCO_DIGITS = NCO_W / 2;
-
-  typedef logic signed [MIX_W-1:0] prod_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
-
-  // Radix-4 Booth digit of an NCO value
-  typedef struct packed {
-    logic one;
-    logic two;
-    logic negative;
-  } booth_digit_t;
-
-  typedef booth_digit_t [NCO_DIGITS-1:0] nco_digits_t;
-
-  localparam sum_t SUM_ZERO = '0;
-  localparam sum_t SUM_HALF = SUM_W'(1 << (D_SHIFT - 1));
-
-  // Exact partial sum of the carried lanes
-  typedef struct packed {
-    sum_t re;
-    sum_t im;
-  } cplx_sum_t;
-
-  // Lane products of one tone
-  typedef struct packed {
-    prod_t i_cos;
-    prod_t q_sin;
-    prod_t q_cos;
-    prod_t i_sin;
-  } lane_prod_t;
-
-  // Encode an NCO value as radix-4 Booth digits
-  function automatic nco_digits_t booth_encode(input logic [NCO_W-1:0] nco);
-    logic [NCO_W:0] bits;
-    logic [2:0] triple;
-    nco_digits_t digits;
-    bits = {nco, 1'b0};
-    for (int digit = 0; digit < NCO_DIGITS; digit++) begin
-      triple = bits[2*digit+:3];
-      digits[digit].one = triple[1] ^ triple[0];
-      digits[digit].two = (triple == 3'b100) || (triple == 3'b011);
-      digits[digit].negative = triple[2] && !(triple[1] && triple[0]);
-    end
-    return digits;
-  endfunction
-
-  // Multiply a sample by an encoded NCO value in one adder tree.
-  // A negative row is inverted and its plus one is added at the row position.
-  function automatic prod_t product(input logic [CS_W-1:0] sample, input nco_digits_t digits);
-    prod_t magnitude;
-    prod_t result;
-    result = '0;
-    for (int digit = 0; digit < NCO_DIGITS; digit++) begin
-      result[2*digit] = digits[digit].negative;
-    end
-    for (int digit = 0; digit < NCO_DIGITS; digit++) begin
-      if (digits[digit].two) begin
-        magnitude = MIX_W'($signed(sample)) <<< 1;
-      end else if (digits[digit].one) begin
-        magnitude = MIX_W'($signed(sample));
-      end else begin
-        magnitude = '0;
-      end
-      if (digits[digit].negative) begin
-        magnitude = ~magnitude;
-      end
-      result = result + (magnitude <<< (2 * digit));
-    end
-    return result;
-  endfunction
-
-  // Pass a product to the sum tree when its lane belongs to the group
-  function automatic sum_t masked(input logic select, input prod_t value);
-    return select ? SUM_W'(value) : SUM_ZERO;
-  endfunction
-
   // Register stage 5 control
   // The low lane mask is read from its replicated copies
   /* verilator lint_off UNUSEDSIGNAL */
@@ -126,16 +46,10 @@ module eqr_demod
   // Replicate the lane masks per product kind.
   // One copy would drive close to 300 mask gates. The keep attribute stops synthesis from merging
   // the copies.
-  localparam int KINDS = 4;
-  localparam int KIND_I_COS = 0;
-  localparam int KIND_Q_SIN = 1;
-  localparam int KIND_Q_COS = 2;
-  localparam int KIND_I_SIN = 3;
+  logic [MIX_KINDS-1:0][LANES-1:0] demod_lo_mask_s5;
+  logic [MIX_KINDS-1:0][LANES-1:0] demod_hi_mask_s5;
 
-  logic [KINDS-1:0][LANES-1:0] demod_lo_mask_s5;
-  logic [KINDS-1:0][LANES-1:0] demod_hi_mask_s5;
-
-  for (genvar kind = 0; kind < KINDS; kind++) begin : g_mask
+  for (genvar kind = 0; kind < MIX_KINDS; kind++) begin : g_mask
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -170,120 +84,28 @@ module eqr_demod
   end
 
   // Demodulate each tone
-  logic [NUM_TONES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_cos_s4;
-  logic [NUM_TONES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_sin_s4;
-  cplx_d_t [NUM_TONES-1:0] demod_data_s6;
+  cplx_d_t [NUM_TONES-1:0] tone_demod_data_s6;
 
   for (genvar tone = 0; tone < NUM_TONES; tone++) begin : g_tone
-    lane_prod_t [LANES-1:0] lane_prod;
-    lane_prod_t [LANES-1:0] demod_prod_s5;
-    sum_t [LANES-1:0] low_cos_re;
-    sum_t [LANES-1:0] low_sin_re;
-    sum_t [LANES-1:0] low_cos_im;
-    sum_t [LANES-1:0] low_sin_im;
-    sum_t [LANES-1:0] high_cos_re;
-    sum_t [LANES-1:0] high_sin_re;
-    sum_t [LANES-1:0] high_cos_im;
-    sum_t [LANES-1:0] high_sin_im;
-    sum_t low_re;
-    sum_t low_im;
-    sum_t high_re;
-    sum_t high_im;
-    cplx_sum_t demod_carry_s6;
-
-    eqr_nco u_nco (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .cfg_nco_i         (cfg_nco_i[tone]),
-        .acq_nco_ts_s1_i   (acq_demod_ts_s1_i),
-        .nco_demod_cos_s4_o(nco_demod_cos_s4[tone]),
-        .nco_demod_sin_s4_o(nco_demod_sin_s4[tone])
+    eqr_demod_tone u_tone (
+        .clk                       (clk),
+        .rst_n                     (rst_n),
+        .cfg_nco_i                 (cfg_nco_i[tone]),
+        .acq_tone_ts_s1_i          (acq_demod_ts_s1_i),
+        .acq_tone_lanes_s4_i       (acq_demod_lanes_s4_i),
+        .demod_tone_load_s4_i      (lanes_active_s4),
+        .demod_tone_lo_mask_s5_i   (demod_lo_mask_s5),
+        .demod_tone_hi_mask_s5_i   (demod_hi_mask_s5),
+        .demod_tone_valid_s5_i     (demod_ctrl_s5.meta.valid),
+        .demod_tone_carry_load_s5_i(carry_load),
+        .tone_demod_data_s6_o      (tone_demod_data_s6[tone])
     );
-
-    // Encode each NCO value once for both of its products.
-    // The NCO registers then drive only the encoders, because as multiplicands they would fan out
-    // to over 130 loads.
-    nco_digits_t [LANES-1:0] cos_digits;
-    nco_digits_t [LANES-1:0] sin_digits;
-
-    always_comb begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        cos_digits[lane] = booth_encode(nco_demod_cos_s4[tone][lane]);
-        sin_digits[lane] = booth_encode(nco_demod_sin_s4[tone][lane]);
-      end
-    end
-
-    // Multiply each lane by its phase
-    always_comb begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        lane_prod[lane].i_cos = product(acq_demod_lanes_s4_i.sample_i[lane], cos_digits[lane]);
-        lane_prod[lane].q_sin = product(acq_demod_lanes_s4_i.sample_q[lane], sin_digits[lane]);
-        lane_prod[lane].q_cos = product(acq_demod_lanes_s4_i.sample_q[lane], cos_digits[lane]);
-        lane_prod[lane].i_sin = product(acq_demod_lanes_s4_i.sample_i[lane], sin_digits[lane]);
-      end
-    end
-
-    // Load only cycles with window lanes to save power
-    // Stage 5 holds the bare products. Their mix additions sit in the stage-6 tree, because products
-    // and additions together miss the 12.5 ns stage.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        demod_prod_s5 <= '0;
-      end else if (lanes_active_s4) begin
-        demod_prod_s5 <= lane_prod;
-      end
-    end
-
-    // Mask the products first so that each sum stays one adder tree
-    always_comb begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        low_cos_re[lane]  = masked(demod_lo_mask_s5[KIND_I_COS][lane], demod_prod_s5[lane].i_cos);
-        low_sin_re[lane]  = masked(demod_lo_mask_s5[KIND_Q_SIN][lane], demod_prod_s5[lane].q_sin);
-        low_cos_im[lane]  = masked(demod_lo_mask_s5[KIND_Q_COS][lane], demod_prod_s5[lane].q_cos);
-        low_sin_im[lane]  = masked(demod_lo_mask_s5[KIND_I_SIN][lane], demod_prod_s5[lane].i_sin);
-        high_cos_re[lane] = masked(demod_hi_mask_s5[KIND_I_COS][lane], demod_prod_s5[lane].i_cos);
-        high_sin_re[lane] = masked(demod_hi_mask_s5[KIND_Q_SIN][lane], demod_prod_s5[lane].q_sin);
-        high_cos_im[lane] = masked(demod_hi_mask_s5[KIND_Q_COS][lane], demod_prod_s5[lane].q_cos);
-        high_sin_im[lane] = masked(demod_hi_mask_s5[KIND_I_SIN][lane], demod_prod_s5[lane].i_sin);
-      end
-    end
-
-    // Mix and sum, re = I cos + Q sin and im = Q cos - I sin, and add the rounding constant
-    assign low_re = demod_carry_s6.re + SUM_HALF
-        + low_cos_re[0] + low_cos_re[1] + low_cos_re[2] + low_cos_re[3]
-        + low_sin_re[0] + low_sin_re[1] + low_sin_re[2] + low_sin_re[3];
-    assign low_im = demod_carry_s6.im + SUM_HALF
-        + low_cos_im[0] + low_cos_im[1] + low_cos_im[2] + low_cos_im[3]
-        - low_sin_im[0] - low_sin_im[1] - low_sin_im[2] - low_sin_im[3];
-    assign high_re = high_cos_re[0] + high_cos_re[1] + high_cos_re[2] + high_cos_re[3]
-        + high_sin_re[0] + high_sin_re[1] + high_sin_re[2] + high_sin_re[3];
-    assign high_im = high_cos_im[0] + high_cos_im[1] + high_cos_im[2] + high_cos_im[3]
-        - high_sin_im[0] - high_sin_im[1] - high_sin_im[2] - high_sin_im[3];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        demod_data_s6[tone] <= '0;
-      end else if (demod_ctrl_s5.meta.valid) begin
-        demod_data_s6[tone].re <= D_W'(low_re >>> D_SHIFT);
-        demod_data_s6[tone].im <= D_W'(low_im >>> D_SHIFT);
-      end
-    end
-
-    // Clear the carry once its lanes have been used
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        demod_carry_s6 <= '0;
-      end else if (carry_load) begin
-        demod_carry_s6.re <= high_re;
-        demod_carry_s6.im <= high_im;
-      end
-    end
   end
 
   // Drive outputs
   for (genvar tone = 0; tone < MAX_TONES; tone++) begin : g_output
     if (tone < NUM_TONES) begin : g_active
-      assign demod_integ_data_s6_o[tone] = demod_data_s6[tone];
+      assign demod_integ_data_s6_o[tone] = tone_demod_data_s6[tone];
     end else begin : g_idle
       assign demod_integ_data_s6_o[tone] = '0;
     end

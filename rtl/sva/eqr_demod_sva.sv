@@ -5,15 +5,13 @@
 module eqr_demod_sva
   import eqr_pkg::*;
 (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input acq_ctrl_t                                       acq_demod_ctrl_s4_i,
-    input logic                                            demod_carry_valid_s6,
-    input logic      [NUM_TONES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_cos_s4,
-    input logic      [NUM_TONES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_sin_s4,
-    input wcyc_t                                           demod_integ_wcyc_s6_o,
-    input cplx_d_t   [MAX_TONES-1:0]                       demod_integ_data_s6_o,
-    input logic                                            demod_busy_o
+    input logic                      clk,
+    input logic                      rst_n,
+    input acq_ctrl_t                 acq_demod_ctrl_s4_i,
+    input logic                      demod_carry_valid_s6,
+    input wcyc_t                     demod_integ_wcyc_s6_o,
+    input cplx_d_t   [MAX_TONES-1:0] demod_integ_data_s6_o,
+    input logic                      demod_busy_o
 );
 
   localparam logic [LANES-1:0] ALL_LANES = '1;
@@ -108,9 +106,9 @@ module eqr_demod_sva
       for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
         nco_within_peak :
         assert property (@(posedge clk) disable iff (!rst_n) within_nco_peak(
-            nco_demod_cos_s4[tone][lane]
+            eqr_demod.g_tone[tone].u_tone.nco_demod_cos_s4[lane]
         ) && within_nco_peak(
-            nco_demod_sin_s4[tone][lane]
+            eqr_demod.g_tone[tone].u_tone.nco_demod_sin_s4[lane]
         ));
       end
     end else begin : g_idle
@@ -127,8 +125,6 @@ bind eqr_demod eqr_demod_sva u_demod_sva (
     .rst_n                (rst_n),
     .acq_demod_ctrl_s4_i  (acq_demod_ctrl_s4_i),
     .demod_carry_valid_s6 (demod_carry_valid_s6),
-    .nco_demod_cos_s4     (nco_demod_cos_s4),
-    .nco_demod_sin_s4     (nco_demod_sin_s4),
     .demod_integ_wcyc_s6_o(demod_integ_wcyc_s6_o),
     .demod_integ_data_s6_o(demod_integ_data_s6_o),
     .demod_busy_o         (demod_busy_o)
