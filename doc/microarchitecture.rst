@@ -31,10 +31,10 @@ Pipeline
      - sum, round to 1/16 ADC LSB and saturate to 17 bits of the corrected
        lanes; NCO limit and quadrant for the same cycle; kernel RAM address
    * - 5
-     - ``eqr_demod``
+     - ``eqr_demod_tone``
      - lane mix, four 17 x 20 products per lane and tone, registered
    * - 6
-     - ``eqr_demod``
+     - ``eqr_demod``, ``eqr_demod_tone``
      - exact masked sum with the carried lanes and one rounding to 20 bits,
        one value per window cycle; kernel word registered
    * - 7
@@ -68,6 +68,20 @@ one sum, and the limit with the quadrant mapping. The
 front flags a window TIMEBASE when a jump falls within 8 cycles before it,
 which covers the lookahead.
 
+Each tone is one instance of ``eqr_demod_tone``, which contains the tone's NCO,
+the Booth encoders, the 16 lane products, the masked sums, the carried sum and
+the stage-6 output register. Nothing in it depends on the tone index, so every
+tone has the same module body and synthesis can share it. ``eqr_demod`` holds
+what the tones share: the stage-5 control, the lane mask copies, the carried
+flags and the outputs.
+
+The NCO keeps two identical copies of its output registers (``MIX_NCO_COPIES``).
+The products of the I sample read one copy and the products of the Q sample
+read the other, so every register feeds the rows of one product. Synthesis
+folds the Booth encoders into the rows, and with a single copy each NCO bit
+drove about 100 loads, whose clock-to-output of 2.2 ns took the product stage
+past the period before placement.
+
 Number formats and multipliers
 ------------------------------
 
@@ -80,10 +94,11 @@ one carry-propagate adder. The multipliers of one tone are listed under
 `Synthesis results`_.
 
 The mixer's lane products and the discriminator's rotation and boundary
-products are written as radix-4 Booth rows. The NCO value and the calibration
-coefficients are Booth-encoded once into registers, and every row of both
-products of one output, with the rounding constant, the offset and the row
-corrections, is summed in one adder tree. Synthesis maps a plain product to its
+products are written as radix-4 Booth rows. The calibration coefficients are
+Booth-encoded once into registers, and each NCO value is encoded right after
+its output register. Every row of both products of one output, with the
+rounding constant, the offset and the row corrections, is summed in one adder
+tree. Synthesis maps a plain product to its
 own multiplier with its own final adder, which left the discriminator's
 boundary stage 6 ns over the period. The discriminator also keeps a registered
 copy of its calibration, one cycle behind the active bank, which is safe

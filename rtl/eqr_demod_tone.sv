@@ -107,10 +107,17 @@ module eqr_demod_tone
   endfunction
 
   // Compute the phase
-  logic [LANES-1:0][NCO_W-1:0] nco_demod_cos_s4;
-  logic [LANES-1:0][NCO_W-1:0] nco_demod_sin_s4;
+  // The products of each sample read their own copy of the NCO outputs, because synthesis folds the
+  // Booth encoders into the rows and one shared copy drove about 100 loads per bit.
+  localparam int COPY_I = 0;
+  localparam int COPY_Q = 1;
 
-  eqr_nco u_nco (
+  logic [MIX_NCO_COPIES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_cos_s4;
+  logic [MIX_NCO_COPIES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_sin_s4;
+
+  eqr_nco #(
+      .COPIES(MIX_NCO_COPIES)
+  ) u_nco (
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_nco_i         (cfg_nco_i),
@@ -119,16 +126,16 @@ module eqr_demod_tone
       .nco_demod_sin_s4_o(nco_demod_sin_s4)
   );
 
-  // Encode each NCO value once for both of its products.
-  // The NCO registers then drive only the encoders, because as multiplicands they would fan out
-  // to over 130 loads.
-  nco_digits_t [LANES-1:0] cos_digits;
-  nco_digits_t [LANES-1:0] sin_digits;
+  // Encode every NCO copy
+  nco_digits_t [MIX_NCO_COPIES-1:0][LANES-1:0] cos_digits;
+  nco_digits_t [MIX_NCO_COPIES-1:0][LANES-1:0] sin_digits;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      cos_digits[lane] = booth_encode(nco_demod_cos_s4[lane]);
-      sin_digits[lane] = booth_encode(nco_demod_sin_s4[lane]);
+    for (int copy = 0; copy < MIX_NCO_COPIES; copy++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        cos_digits[copy][lane] = booth_encode(nco_demod_cos_s4[copy][lane]);
+        sin_digits[copy][lane] = booth_encode(nco_demod_sin_s4[copy][lane]);
+      end
     end
   end
 
@@ -137,10 +144,10 @@ module eqr_demod_tone
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_prod[lane].i_cos = product(acq_tone_lanes_s4_i.sample_i[lane], cos_digits[lane]);
-      lane_prod[lane].q_sin = product(acq_tone_lanes_s4_i.sample_q[lane], sin_digits[lane]);
-      lane_prod[lane].q_cos = product(acq_tone_lanes_s4_i.sample_q[lane], cos_digits[lane]);
-      lane_prod[lane].i_sin = product(acq_tone_lanes_s4_i.sample_i[lane], sin_digits[lane]);
+      lane_prod[lane].i_cos = product(acq_tone_lanes_s4_i.sample_i[lane], cos_digits[COPY_I][lane]);
+      lane_prod[lane].q_sin = product(acq_tone_lanes_s4_i.sample_q[lane], sin_digits[COPY_Q][lane]);
+      lane_prod[lane].q_cos = product(acq_tone_lanes_s4_i.sample_q[lane], cos_digits[COPY_Q][lane]);
+      lane_prod[lane].i_sin = product(acq_tone_lanes_s4_i.sample_i[lane], sin_digits[COPY_I][lane]);
     end
   end
 

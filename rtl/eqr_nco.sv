@@ -2,7 +2,9 @@
 
 module eqr_nco
   import eqr_pkg::*;
-(
+#(
+    parameter int COPIES = 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -13,8 +15,9 @@ module eqr_nco
     input logic [TS_W-1:0] acq_nco_ts_s1_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic [LANES-1:0][NCO_W-1:0] nco_demod_cos_s4_o,
-    output logic [LANES-1:0][NCO_W-1:0] nco_demod_sin_s4_o
+    // Identical copies of the outputs, one per group of loads
+    output logic [COPIES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_cos_s4_o,
+    output logic [COPIES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_sin_s4_o
 );
 
   // The pipeline is five registers deep and its output must line up with stage 4,
@@ -241,13 +244,19 @@ module eqr_nco
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nco_demod_sin_s4_o <= '0;
-      nco_demod_cos_s4_o <= '0;
-    end else begin
-      nco_demod_sin_s4_o <= sin_value;
-      nco_demod_cos_s4_o <= cos_value;
+  // Register each output copy.
+  // The keep attribute stops synthesis from merging the copies, which share out the fanout of
+  // every output bit.
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_output
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        nco_demod_sin_s4_o[copy] <= '0;
+        nco_demod_cos_s4_o[copy] <= '0;
+      end else begin
+        nco_demod_sin_s4_o[copy] <= sin_value;
+        nco_demod_cos_s4_o[copy] <= cos_value;
+      end
     end
   end
 

@@ -45,6 +45,7 @@ package eqr_pkg;
   parameter int NCO_DT_W = 15;
   parameter int MIX_W = CS_W + NCO_W;
   parameter int MIX_KINDS = 4;
+  parameter int MIX_NCO_COPIES = 2;
   parameter int D_W = 20;
   parameter int D_SHIFT = NCO_W - 1;
   parameter int W_W = 16;

@@ -103,13 +103,15 @@ module eqr_demod_sva
           demod_integ_data_s6_o[tone]
       ));
 
-      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-        nco_within_peak :
-        assert property (@(posedge clk) disable iff (!rst_n) within_nco_peak(
-            eqr_demod.g_tone[tone].u_tone.nco_demod_cos_s4[lane]
-        ) && within_nco_peak(
-            eqr_demod.g_tone[tone].u_tone.nco_demod_sin_s4[lane]
-        ));
+      for (genvar copy = 0; copy < MIX_NCO_COPIES; copy++) begin : g_copy
+        for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+          nco_within_peak :
+          assert property (@(posedge clk) disable iff (!rst_n) within_nco_peak(
+              eqr_demod.g_tone[tone].u_tone.nco_demod_cos_s4[copy][lane]
+          ) && within_nco_peak(
+              eqr_demod.g_tone[tone].u_tone.nco_demod_sin_s4[copy][lane]
+          ));
+        end
       end
     end else begin : g_idle
       idle_tone_zero :
