@@ -80,11 +80,12 @@ def main():
     multipliers = {}
     for line in listing.read_text().splitlines():
         fields = line.split()
-        if len(fields) != 5:
+        if len(fields) != 6:
             fail(f"bad multiplier line {line}")
         source = re.sub(r"\.\d+-.*$", "", fields[1])
         key = (source, fields[2], fields[3], fields[4])
-        multipliers[key] = multipliers.get(key, 0) + 1
+        instances = int(number(fields[5], "instance count"))
+        multipliers[key] = multipliers.get(key, 0) + instances
     print(f"\nMultipliers: {sum(multipliers.values())}, Booth-encoded from 4 x 4 operand bits up")
     print(f"  {'count':>5} {'operands':<9} {'product':>7} {'sign':<9} source")
     for (source, operands, product, sign), count in sorted(multipliers.items()):
