@@ -40,7 +40,7 @@ proc module_text {module} {
 
 # Count instances per module. Every module starts as one instance, because the
 # front end writes one module per instance.
-set module_instances {}
+set ::module_instances {}
 proc instances_of {module} {
   global module_instances
   if {[dict exists $module_instances $module]} {
