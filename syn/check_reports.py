@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 SHOWN_PATHS = 10
+UNIT_INPUTS = 3
 STAGE = re.compile(r"_s(\d+)(?![0-9A-Za-z])")
 
 
@@ -139,8 +140,6 @@ def main():
                 negative.append(f"{check} at the {corner} corner")
             print(f"\nWorst {check} slack at the {corner} corner: {worst:.3f} ns, "
                   f"{failing} failing endpoints")
-            if check == "hold":
-                continue
             # Show the worst paths, one per endpoint
             print(f"  {'slack':>8} {'unit':<16} {'stage':<6} start -> end")
             for fields in paths[:SHOWN_PATHS]:
@@ -163,6 +162,20 @@ def main():
             print(f"Worst to an SRAM macro pin: {slack:.3f} ns to {macro_pins[0][2]}")
     else:
         print("\nNo m_axis_tready port in this run")
+
+    # Unit inputs timed from their driving registers at the top
+    crossings = section(sections, "unit inputs slow")
+    if crossings:
+        print("\nWorst setup slack at the slow corner through unit inputs, register to register")
+    for fields in crossings:
+        if len(fields) != 4:
+            fail(f"bad unit input line {' '.join(fields)}")
+        if fields[0] == "none":
+            fail(f"no path through {fields[1]} into {fields[3]}")
+        slack = number(fields[0], "unit input slack")
+        print(f"  {slack:>8.3f} {fields[1]:<20} {fields[2]} -> {fields[3]}")
+    if design == "eqr_top" and len(crossings) != UNIT_INPUTS:
+        fail(f"{len(crossings)} of {UNIT_INPUTS} unit input paths timed at the top")
 
     print("\ncheck_reports: all sections present and parsed")
 

@@ -92,6 +92,41 @@ if {[llength $ready_port] > 0} {
     -fields {slew capacitance fanout} > $::env(REPORTS_DIR)/eqr_sta_tready.rpt
 }
 
+# Time the unit inputs that carry a 5.0 ns input delay in unit runs from the
+# registers that drive them at the top
+puts $report "== unit inputs slow"
+foreach {net_name end_name} {
+  acq_demod_lanes_s4 demod_prod_s5
+  host_disc_cfg_disc x_s9
+  link_seq_head entry_time_q
+} {
+  set nets {}
+  foreach net [get_nets -quiet "${net_name}*"] {
+    if {[string first "${net_name}\[" [get_full_name $net]] == 0} {
+      lappend nets $net
+    }
+  }
+  if {[llength $nets] == 0} {
+    continue
+  }
+  puts "sta: setup paths through $net_name at the slow corner"
+  set paths [find_timing_paths -through $nets -path_delay max -scenes slow \
+    -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack]
+  set found 0
+  foreach path $paths {
+    set end [get_full_name [get_property $path endpoint]]
+    if {[string first $end_name $end] >= 0} {
+      set start [get_full_name [get_property $path startpoint]]
+      puts $report [format "%.3f %s %s %s" [get_property $path slack] $net_name $start $end]
+      set found 1
+      break
+    }
+  }
+  if {!$found} {
+    puts $report "none $net_name - $end_name"
+  }
+}
+
 # Count failing endpoints per corner
 puts $report "== failing"
 foreach corner {slow fast} {
