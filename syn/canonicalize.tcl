@@ -1,10 +1,7 @@
-# Constant tables and Booth multipliers
+# Shared modules, constant tables and Booth multipliers
 
-# Share identical module bodies. The slang front end writes one module per
-# instance, so without this every tone of a per-tone unit is synthesized again.
-# Two modules of one source module are merged only when their RTLIL is the same
-# after renaming the module itself and its private nets and cells, and the
-# merge is repeated bottom-up so that parents of merged modules can merge too.
+# Compare module bodies by their RTLIL with the module name and the private
+# names renumbered, because those names carry design-wide counters.
 proc module_text {module} {
   set text [tee -q -s result.string dump $module]
 
@@ -38,8 +35,7 @@ proc module_text {module} {
   return $text
 }
 
-# Count instances per module. Every module starts as one instance, because the
-# front end writes one module per instance.
+# Count instances per shared module
 set ::module_instances {}
 proc instances_of {module} {
   global module_instances
@@ -49,6 +45,10 @@ proc instances_of {module} {
   return 1
 }
 
+# Merge every module into the first one of its source module with the same body,
+# and repeat so that the parents of merged modules can merge too. The slang front
+# end writes one module per instance, and without this every tone of a per-tone
+# unit would be synthesized again.
 proc share_modules {} {
   global module_instances
   set shared 0
@@ -137,7 +137,8 @@ close $report
 
 # Map them all ahead of alumacc. The hierarchical flow runs its first coarse pass
 # without SYNTH_ARGS, and alumacc there folds each product into a $macc that booth
-# then leaves as an array multiplier.
+# then leaves as an array multiplier. Booth sums its rows in a full-adder tree
+# that ends in one $add, which the flow maps to a Kogge-Stone carry lookahead.
 yosys booth
 
 # Fail on any multiplier that booth declined
