@@ -81,6 +81,35 @@ queue entry is freed, the address recorded by each kind of abort, and RTIME
 after a WAIT that completes at once. ``make tb-test-ends`` runs the suite, without the three
 accuracy runs, on NUM_TONES 1, MAX_WINDOW 64 and 512 and NUM_PEERS 0.
 
+The release scenarios below aim at data corruption and hangs. Their expected
+values come from the model, as in every scenario, and each adds its own checks
+on record order and program outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Purpose
+   * - ``stop_sweep``
+     - CTRL.STOP at 42 points of a run whose shots have records, captures,
+       sent frames and a peer WAIT in flight, then a whole run
+   * - ``reset_sweep``
+     - Reset of 1 to 3 cycles at 12 points of the same run, an access in the
+       first cycle after each, and a whole run after the last
+   * - ``swap_sweep``
+     - CTRL.SWAP at 30 points across shot boundaries with new phases and
+       tables, and held pending while windows run back to back
+   * - ``counter_saturation``
+     - Link error counters filled to 0xFFFE, taken past 0xFFFF by several
+       events in one cycle, hit again when saturated and cleared in a burst
+       (timebase jumps on a build without peers)
+   * - ``credit_edge``
+     - Record FIFO full with fewer free credits than enabled tones, released
+       one record at a time so that MEASURE runs at the credit edge
+   * - ``link_reorder``
+     - Peer frames reordered, duplicated, corrupted, lost and late while each
+       shot waits on its own frame, with exactly one path per WAIT
+
 Coverage
 --------
 

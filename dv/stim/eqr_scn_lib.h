@@ -131,6 +131,8 @@ extern const struct scenario eqr_precision_scenarios[];
 extern const int eqr_precision_scenario_count;
 extern const struct scenario eqr_settled_scenarios[];
 extern const int eqr_settled_scenario_count;
+extern const struct scenario eqr_release_scenarios[];
+extern const int eqr_release_scenario_count;
 
 /* Checks and the op list */
 void check(int condition, const char *what);
