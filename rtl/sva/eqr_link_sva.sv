@@ -202,7 +202,7 @@ module eqr_link_sva
 
           if (model_push) begin
             model_entry_q[MODEL_PTR_W'(model_read_q + (model_flush ? '0
-                : MODEL_PTR_W'(model_count_q - COUNT_W'(model_pop))))] <= '{
+                : MODEL_PTR_W'(model_count_q)))] <= '{
                 seq: model_port_frame_q[15:12],
                 payload: model_port_frame_q[11:9],
                 loss: model_mark_loss,
