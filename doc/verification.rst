@@ -94,8 +94,9 @@ on record order and program outcome.
      - CTRL.STOP at 42 points of a run whose shots have records, captures,
        sent frames and a peer WAIT in flight, then a whole run
    * - ``reset_sweep``
-     - Reset of 1 to 3 cycles at 12 points of the same run, an access in the
-       first cycle after each, and a whole run after the last
+     - Reset of 1 to 3 cycles at 15 points of the same run, some with a swap
+       pending, an access in the first cycle after each, and a whole run after
+       the last
    * - ``swap_sweep``
      - CTRL.SWAP at 30 points across shot boundaries with new phases and
        tables, and held pending while windows run back to back

@@ -228,7 +228,7 @@ static void finish_stop_sweep(void) {
 }
 
 /* Reset swept over a shot with records, captures and link frames in flight */
-static const int reset_offsets[] = {4, 19, 40, 62, 77, 86, 93, 98, 104, 131, 190, 260};
+static const int reset_offsets[] = {4, 19, 40, 62, 77, 86, 93, 98, 104, 131, 190, 260, 330, 410, 505};
 #define RESET_OFFSETS ((int)(sizeof reset_offsets / sizeof reset_offsets[0]))
 
 static void build_reset_sweep(void) {
@@ -238,12 +238,16 @@ static void build_reset_sweep(void) {
   configure(&shape);
   traffic_program(tones, TRAFFIC_SHOTS);
 
-  note("reset at 12 points of a run, sink ready 50 percent");
+  note("reset at 15 points of a run, some with a swap pending, sink ready 50 percent");
   for (int index = 0; index < RESET_OFFSETS; index++) {
     write_reg(EQR_PEER_ENABLE, peer_mask());
     write_reg(EQR_IRQ_ENABLE, 0x3Fu);
     sink(50);
     write_reg(EQR_CTRL, EQR_CTRL_START);
+    if (index % 3 == 1) {
+      write_reg(EQR_NCO_PHASE(0), 0x1000u * (uint32_t)index);
+      write_reg(EQR_CTRL, EQR_CTRL_SWAP);
+    }
     idle(reset_offsets[index]);
     reset(1 + index % 3);
     if (index % 2 == 0) {
