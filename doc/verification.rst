@@ -110,6 +110,12 @@ on record order and program outcome.
    * - ``link_reorder``
      - Peer frames reordered, duplicated, corrupted, lost and late while each
        shot waits on its own frame, with exactly one path per WAIT
+   * - ``abort_sweep``
+     - LATE abort at 48 points of three overlapping shots with captures and a
+       sent frame, every shot whose readout never left coming out ABORTED
+   * - ``peer_disable_wait``
+     - PEER_ENABLE cleared while a WAIT waits on that port, around the cycle in
+       which its frame arrives
 
 Coverage
 --------

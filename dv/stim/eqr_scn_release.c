@@ -725,6 +725,152 @@ static void finish_link_reorder(void) {
   checkf(paths[PATH_FLAGGED] > 0 && paths[PATH_TIMEOUT] > 0, "the plan reaches the flagged and timeout paths");
 }
 
+/* LATE abort swept over three overlapping shots with records, captures and a frame in flight */
+#define ABORT_LENGTH 64
+#define ABORT_LEAD 30
+#define ABORT_SPACING 80
+#define ABORT_FIRST 0
+#define ABORT_STEP 7
+#define ABORT_RUNS 48
+#define ABORT_SHOTS 3
+
+static void build_abort_sweep(void) {
+  int tones = EQR_NUM_TONES;
+  int mask = all_tones(tones);
+  struct profile shape = {tones, ABORT_LENGTH, 2, 0, 1, 0};
+  default_stim(tones, ABORT_LENGTH);
+  stim.saturation_fraction = 0.1;
+  configure(&shape);
+  write_reg(EQR_IRQ_ENABLE, EQR_IRQ_ABORT | EQR_IRQ_HALT);
+  sink(60);
+
+  note("LATE abort at 48 points of three overlapping shots, sink ready 60 percent");
+  for (int run = 0; run < ABORT_RUNS; run++) {
+    int point = ABORT_FIRST + ABORT_STEP * run;
+    uint64_t program[] = {
+        ins_setref(BASE_NOW, ABORT_LEAD),
+        ins_measure(BASE_TREF, 0, 2, 0, mask, ABORT_LENGTH) | EQR_F_CAPTURE(1),
+        ins_measure(BASE_TREF, ABORT_SPACING, 1, 1, mask, ABORT_LENGTH) | EQR_F_CAPTURE(1),
+        ins_measure(BASE_TREF, 2 * ABORT_SPACING, 0, 2, mask, ABORT_LENGTH) | EQR_F_CAPTURE(1),
+        ins_send_value(run % 3, run % 2),
+        ins_waituntil((uint32_t)point),
+        ins_trig(BASE_TREF, (uint32_t)point, MARKER_CHANNEL, 0x70, 0),
+        ins_halt(),
+    };
+    load_program(program, (int)(sizeof program / sizeof program[0]));
+    write_reg(EQR_START_PC, 0);
+    run_to_halt(20000, EQR_STATE_ABORTED);
+    expect_reg(EQR_STATUS, EQR_STATE_ABORTED | EQR_ABORT_LATE << EQR_STATUS_CAUSE_SHIFT | 6u << EQR_STATUS_PC_SHIFT,
+               EQR_STATUS_STATE_MASK | EQR_STATUS_CAUSE_MASK << EQR_STATUS_CAUSE_SHIFT |
+                   EQR_STATUS_PC_MASK << EQR_STATUS_PC_SHIFT);
+    drain(20000);
+    expect_reg(EQR_IRQ_STATUS, EQR_IRQ_ABORT, EQR_IRQ_ABORT | EQR_IRQ_HALT | EQR_IRQ_STOPPED);
+    write_reg(EQR_IRQ_STATUS, 0x3Fu);
+  }
+  expect_counter(EQR_ERR_LATE, ABORT_RUNS);
+  expect_counter(EQR_ERR_ABORTED, ABORT_RUNS);
+  read_reg(EQR_ERR(EQR_ERR_CAPTURE_DROP));
+  expect_reg(EQR_NEXT_SHOT, ABORT_RUNS * ABORT_SHOTS, 0xFFFFu);
+  scenario_tones = tones;
+  scenario_mask = mask;
+  expected_records = ABORT_RUNS * ABORT_SHOTS * tones;
+}
+
+static void finish_abort_sweep(void) {
+  check_record_stream(scenario_mask, 0);
+  int aborted = 0;
+  for (int index = 0; index < seen_record_count(); index++)
+    aborted += (REC_FLAGS(seen_record_at(index)->beat0) & EQR_FLAG_ABORTED) != 0;
+  int readouts = seen_triggers_on(READOUT_CHANNEL, -1, 0);
+  report("%d readout triggers left, %d records ABORTED", readouts, aborted);
+  checkf(aborted == (ABORT_RUNS * ABORT_SHOTS - readouts) * scenario_tones,
+         "every shot whose readout never left is an ABORTED null shot (%d records)", aborted);
+  checkf(seen_triggers_on(MARKER_CHANNEL, -1, 0) == 0, "the LATE trigger never leaves");
+}
+
+/* A peer port disabled and enabled again while a WAIT waits on it */
+#define DISABLE_MARK 0x50000000LL
+#define DISABLE_STRIDE 0x100000LL
+#define DISABLE_FRAME 300
+#define DISABLE_TIMEOUT 600
+#define DISABLE_RUNS 10
+
+static const int disable_at[DISABLE_RUNS] = {100, 100, 296, 297, 298, 299, 300, 301, 302, 303};
+static const int enable_at[DISABLE_RUNS] = {200, 0, 420, 420, 420, 420, 420, 420, 420, 420};
+
+static void disable_peers(int64_t ts, int *rx_valid, int *rx_data) {
+  int64_t offset = (ts - DISABLE_MARK) % DISABLE_STRIDE;
+  if (ts < DISABLE_MARK || offset != DISABLE_FRAME) return;
+  rx_valid[0] = 1;
+  rx_data[0] = frame_word(0, 1, 0);
+}
+
+static void build_peer_disable_wait(void) {
+  default_stim(1, 64);
+  stim.noise_sigma = 0.0;
+  if (EQR_NUM_PEERS == 0) {
+    note("no peer ports: PEER_ENABLE reads 0");
+    write_reg(EQR_PEER_ENABLE, 1);
+    expect_reg(EQR_PEER_ENABLE, 0, 0xFFFFFFFFu);
+    expected_records = 0;
+    planned_paths = 0;
+    return;
+  }
+  stim.peers = disable_peers;
+  uint64_t program[] = {
+      ins_setref(BASE_NOW, 0),
+      ins_set(EXPECTED_REG, 0),
+      ins_wait_peer(0, EXPECTED_REG, 0, DISABLE_TIMEOUT, 10),
+      ins_branch(1, 1, 0, EQR_POLICY_DEFAULT, 8, 6),
+      ins_trig(BASE_RTIME, PATH_OFFSET, CONDITIONAL_CHANNEL, 0x60, 0),
+      ins_halt(),
+      ins_trig(BASE_RTIME, PATH_OFFSET, CONDITIONAL_CHANNEL, 0x61, 1),
+      ins_halt(),
+      ins_trig(BASE_RTIME, PATH_OFFSET, CONDITIONAL_CHANNEL, 0x62, 2),
+      ins_halt(),
+      ins_trig(BASE_RTIME, PATH_OFFSET, CONDITIONAL_CHANNEL, 0x63, 3),
+      ins_halt(),
+  };
+  load_program(program, (int)(sizeof program / sizeof program[0]));
+  write_reg(EQR_START_PC, 0);
+
+  note("port 0 disabled while its WAIT runs, around the cycle its frame arrives");
+  for (int run = 0; run < DISABLE_RUNS; run++) {
+    int64_t mark = DISABLE_MARK + DISABLE_STRIDE * run;
+    write_reg(EQR_PEER_ENABLE, 1);
+    jump_timebase((uint32_t)mark);
+    timeline = mark;
+    idle_until(mark + 10);
+    timed_write(EQR_CTRL, EQR_CTRL_START);
+    idle_until(mark + disable_at[run] - 1);
+    timed_write(EQR_PEER_ENABLE, 0);
+    if (enable_at[run] > 0) {
+      idle_until(mark + enable_at[run] - 1);
+      timed_write(EQR_PEER_ENABLE, 1);
+    }
+    wait_halt(4000, EQR_STATE_HALTED);
+    expect_reg(EQR_STATUS, EQR_STATE_HALTED, EQR_STATUS_STATE_MASK);
+    drain(4000);
+  }
+  for (int index = 0; index < EQR_NUM_ERR; index++) read_reg(EQR_ERR(index));
+  planned_paths = DISABLE_RUNS;
+  expected_records = 0;
+}
+
+static void finish_peer_disable_wait(void) {
+  if (planned_paths == 0) return;
+  int paths[4] = {0};
+  int total = 0;
+  for (int index = 0; index < seen_trigger_count(); index++) {
+    const struct eqr_stim_trigger_seen *seen = seen_trigger_at(index);
+    if (seen->channel != CONDITIONAL_CHANNEL || (seen->waveform & ~3) != 0x60) continue;
+    paths[seen->waveform & 3]++;
+    total++;
+  }
+  report("peer waits: %d clear, %d excited, %d flagged, %d timed out", paths[0], paths[1], paths[2], paths[3]);
+  checkf(total == planned_paths, "%d peer WAITs ended on a path, expected %d", total, planned_paths);
+}
+
 static void set_tones(void) { scenario_tones = EQR_NUM_TONES; }
 
 static void build_stop(void) {
@@ -744,6 +890,8 @@ const struct scenario eqr_release_scenarios[] = {
     {"counter_saturation", build_counter_saturation, 0},
     {"credit_edge", build_credit_edge, finish_credit_edge},
     {"link_reorder", build_link_reorder, finish_link_reorder},
+    {"abort_sweep", build_abort_sweep, finish_abort_sweep},
+    {"peer_disable_wait", build_peer_disable_wait, finish_peer_disable_wait},
 };
 
 const int eqr_release_scenario_count = (int)(sizeof eqr_release_scenarios / sizeof eqr_release_scenarios[0]);
