@@ -116,6 +116,9 @@ on record order and program outcome.
    * - ``peer_disable_wait``
      - PEER_ENABLE cleared while a WAIT waits on that port, around the cycle in
        which its frame arrives
+   * - ``rx_full_pop``
+     - A frame arriving at a full receive queue 1 to 6 cycles after the START
+       write, around the first cycle in which the WAIT drops a queued frame
 
 Coverage
 --------

@@ -871,6 +871,91 @@ static void finish_peer_disable_wait(void) {
   checkf(total == planned_paths, "%d peer WAITs ended on a path, expected %d", total, planned_paths);
 }
 
+/* A frame arriving at a full receive queue around the cycle in which a WAIT starts to drop its frames */
+#define FULL_MARK 0x60000000LL
+#define FULL_STRIDE 0x100000LL
+#define FULL_FILL 20
+#define FULL_START 60
+#define FULL_RUNS 6
+#define FULL_TIMEOUT 100
+
+static void full_queue_peers(int64_t ts, int *rx_valid, int *rx_data) {
+  if (ts < FULL_MARK) return;
+  int64_t run = (ts - FULL_MARK) / FULL_STRIDE;
+  int64_t offset = (ts - FULL_MARK) % FULL_STRIDE;
+  if (run >= FULL_RUNS) return;
+  if (offset >= FULL_FILL && offset < FULL_FILL + 8) {
+    rx_valid[0] = 1;
+    rx_data[0] = frame_word((int)(offset - FULL_FILL), 0, 0);
+  }
+
+  /* The START write completes at offset FULL_START + 1, and run r puts the ninth frame r + 1 cycles later */
+  if (offset == FULL_START + 1 + run + 1) {
+    rx_valid[0] = 1;
+    rx_data[0] = frame_word(8, 1, 0);
+  }
+}
+
+static void build_rx_full_pop(void) {
+  default_stim(1, 64);
+  stim.noise_sigma = 0.0;
+  if (EQR_NUM_PEERS == 0) {
+    note("no peer ports: PEER_ENABLE reads 0");
+    write_reg(EQR_PEER_ENABLE, 1);
+    expect_reg(EQR_PEER_ENABLE, 0, 0xFFFFFFFFu);
+    expected_records = 0;
+    planned_paths = 0;
+    return;
+  }
+  stim.peers = full_queue_peers;
+
+  /* Every queued frame arrived before TREF, so the WAIT drops one a cycle from its first cycle */
+  uint64_t program[] = {
+      ins_set(EXPECTED_REG, 8),
+      ins_wait_peer(0, EXPECTED_REG, 0, FULL_TIMEOUT, 9),
+      ins_branch(1, 1, 0, EQR_POLICY_DEFAULT, 7, 5),
+      ins_trig(BASE_RTIME, PATH_OFFSET, CONDITIONAL_CHANNEL, 0x60, 0),
+      ins_halt(),
+      ins_trig(BASE_RTIME, PATH_OFFSET, CONDITIONAL_CHANNEL, 0x61, 1),
+      ins_halt(),
+      ins_trig(BASE_RTIME, PATH_OFFSET, CONDITIONAL_CHANNEL, 0x62, 2),
+      ins_halt(),
+      ins_trig(BASE_RTIME, PATH_OFFSET, CONDITIONAL_CHANNEL, 0x63, 3),
+      ins_halt(),
+  };
+  load_program(program, (int)(sizeof program / sizeof program[0]));
+  write_reg(EQR_START_PC, 0);
+  write_reg(EQR_PEER_ENABLE, 1);
+
+  note("eight old frames fill the queue, a ninth arrives 1 to 6 cycles after the START write");
+  for (int run = 0; run < FULL_RUNS; run++) {
+    int64_t mark = FULL_MARK + FULL_STRIDE * run;
+    jump_timebase((uint32_t)mark);
+    timeline = mark;
+    idle_until(mark + FULL_START);
+    timed_write(EQR_CTRL, EQR_CTRL_START);
+    wait_halt(4000, EQR_STATE_HALTED);
+    drain(4000);
+  }
+  for (int index = 0; index < EQR_NUM_ERR; index++) read_reg(EQR_ERR(index));
+  planned_paths = FULL_RUNS;
+  expected_records = 0;
+}
+
+static void finish_rx_full_pop(void) {
+  if (planned_paths == 0) return;
+  int paths[4] = {0};
+  int total = 0;
+  for (int index = 0; index < seen_trigger_count(); index++) {
+    const struct eqr_stim_trigger_seen *seen = seen_trigger_at(index);
+    if (seen->channel != CONDITIONAL_CHANNEL || (seen->waveform & ~3) != 0x60) continue;
+    paths[seen->waveform & 3]++;
+    total++;
+  }
+  report("peer waits: %d clear, %d excited, %d flagged, %d timed out", paths[0], paths[1], paths[2], paths[3]);
+  checkf(total == planned_paths, "%d peer WAITs ended on a path, expected %d", total, planned_paths);
+}
+
 static void set_tones(void) { scenario_tones = EQR_NUM_TONES; }
 
 static void build_stop(void) {
@@ -892,6 +977,7 @@ const struct scenario eqr_release_scenarios[] = {
     {"link_reorder", build_link_reorder, finish_link_reorder},
     {"abort_sweep", build_abort_sweep, finish_abort_sweep},
     {"peer_disable_wait", build_peer_disable_wait, finish_peer_disable_wait},
+    {"rx_full_pop", build_rx_full_pop, finish_rx_full_pop},
 };
 
 const int eqr_release_scenario_count = (int)(sizeof eqr_release_scenarios / sizeof eqr_release_scenarios[0]);
