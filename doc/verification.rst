@@ -119,6 +119,12 @@ on record order and program outcome.
    * - ``rx_full_pop``
      - A frame arriving at a full receive queue 1 to 6 cycles after the START
        write, around the first cycle in which the WAIT drops a queued frame
+   * - ``collision_queue``
+     - Seven windows colliding with a long open window fill the window queue,
+       so each later MEASURE waits for a COLLISION window to leave
+   * - ``armed_limit``
+     - The same windows paced so that the queue never fills, and a last
+       MEASURE held only by eight armed shots whose records are not all in
 
 Coverage
 --------

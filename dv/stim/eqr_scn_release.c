@@ -956,6 +956,74 @@ static void finish_rx_full_pop(void) {
   checkf(total == planned_paths, "%d peer WAITs ended on a path, expected %d", total, planned_paths);
 }
 
+/* Null windows whose records wait behind a long open window */
+#define ARMED_NULLS 7
+#define ARMED_SHORT 32
+#define ARMED_AFTER 80
+#define QUEUED_SPACING 4
+#define PACED_SPACING 6
+#define PACED_LEAD 8
+
+/* Seven windows collide with a long one. Unpaced, they fill the window queue and each later MEASURE
+   waits for a colliding window to leave; paced, they never fill it, and the last MEASURE waits only
+   for the eight armed shots. The SEND after each MEASURE puts the cycle in which it went on the link. */
+static void collision_program(int paced) {
+  int mask = all_tones(EQR_NUM_TONES);
+  int spacing = paced ? PACED_SPACING : QUEUED_SPACING;
+  int lead = paced ? PACED_LEAD : 0;
+  int late_start = EQR_MAX_WINDOW - spacing * (ARMED_NULLS + 1) - lead - 8;
+  uint64_t program[16];
+  int pc = 0;
+  program[pc++] = ins_set(1, ARMED_NULLS);
+  program[pc++] = ins_setref(BASE_NOW, 40);
+  program[pc++] = ins_measure(BASE_TREF, 0, 0, 0, mask, EQR_MAX_WINDOW);
+  program[pc++] = ins_setref(BASE_TREF, (uint32_t)late_start);
+  int body = pc;
+  program[pc++] = ins_setref(BASE_TREF, (uint32_t)spacing);
+  if (paced) program[pc++] = ins_waituntil(0);
+  program[pc++] = ins_measure(BASE_TREF, (uint32_t)lead, 0, 0, mask, ARMED_SHORT);
+  program[pc++] = ins_send_value(0, 0);
+  program[pc++] = ins_loop(1, body);
+  program[pc++] = ins_setref(BASE_TREF, ARMED_AFTER);
+  program[pc++] = ins_measure(BASE_TREF, 0, 0, 0, mask, ARMED_SHORT);
+  program[pc++] = ins_send_value(1, 0);
+  program[pc++] = ins_halt();
+  load_program(program, pc);
+  write_reg(EQR_START_PC, 0);
+}
+
+static void build_collision_run(int paced) {
+  int tones = EQR_NUM_TONES;
+  struct profile shape = {tones, EQR_MAX_WINDOW, 0, 0, 1, 0};
+  default_stim(tones, EQR_MAX_WINDOW);
+  configure(&shape);
+  collision_program(paced);
+  note(paced ? "a long window, seven paced windows colliding with it, then a MEASURE held by eight armed shots"
+             : "a long window, seven windows colliding with it filling the window queue, then one more MEASURE");
+  sink(100);
+  run_to_halt(20000, EQR_STATE_HALTED);
+  drain(20000);
+  expect_reg(EQR_NEXT_SHOT, ARMED_NULLS + 2, 0xFFFFu);
+  expect_counter(EQR_ERR_COLLISION, ARMED_NULLS);
+  expect_counter(EQR_ERR_LATE, 0);
+  expect_counter(EQR_ERR_ABORTED, 0);
+  scenario_tones = tones;
+  scenario_mask = all_tones(tones);
+  expected_records = (ARMED_NULLS + 2) * tones;
+}
+
+static void build_collision_queue(void) { build_collision_run(0); }
+static void build_armed_limit(void) { build_collision_run(1); }
+
+static void finish_collision_run(void) {
+  check_record_stream(scenario_mask, 0);
+  int collisions = 0;
+  for (int index = 0; index < seen_record_count(); index++)
+    collisions += (REC_FLAGS(seen_record_at(index)->beat0) & EQR_FLAG_COLLISION) != 0;
+  checkf(collisions == ARMED_NULLS * scenario_tones, "%d COLLISION records, expected %d", collisions,
+         ARMED_NULLS * scenario_tones);
+}
+
 static void set_tones(void) { scenario_tones = EQR_NUM_TONES; }
 
 static void build_stop(void) {
@@ -978,6 +1046,8 @@ const struct scenario eqr_release_scenarios[] = {
     {"abort_sweep", build_abort_sweep, finish_abort_sweep},
     {"peer_disable_wait", build_peer_disable_wait, finish_peer_disable_wait},
     {"rx_full_pop", build_rx_full_pop, finish_rx_full_pop},
+    {"collision_queue", build_collision_queue, finish_collision_run},
+    {"armed_limit", build_armed_limit, finish_collision_run},
 };
 
 const int eqr_release_scenario_count = (int)(sizeof eqr_release_scenarios / sizeof eqr_release_scenarios[0]);
