@@ -40,7 +40,7 @@
 static int scenario_tones;
 static int scenario_mask;
 static int planned_paths;
-static int stop_count;
+static int sweep_points;
 
 /* CRC-8, polynomial 0x2F, MSB first, initial 0xFF */
 static int crc8(unsigned byte) {
@@ -212,8 +212,9 @@ static void build_stop_sweep(void) {
   drain(20000);
   for (int index = 0; index < EQR_NUM_ERR; index++) read_reg(EQR_ERR(index));
   expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
+  scenario_tones = tones;
   scenario_mask = all_tones(tones);
-  stop_count = STOP_OFFSETS;
+  sweep_points = STOP_OFFSETS;
   expected_records = -1;
 }
 
@@ -222,8 +223,8 @@ static void finish_stop_sweep(void) {
   int readouts = seen_triggers_on(READOUT_CHANNEL, -1, 0);
   int records = seen_record_count();
   checkf(records % scenario_tones == 0, "%d records, a whole number of shots of %d tones", records, scenario_tones);
-  checkf(readouts >= TRAFFIC_SHOTS && readouts <= TRAFFIC_SHOTS * (stop_count + 1),
-         "%d readout triggers over %d stopped runs and one whole run", readouts, stop_count);
+  checkf(readouts >= TRAFFIC_SHOTS && readouts <= TRAFFIC_SHOTS * (sweep_points + 1),
+         "%d readout triggers over %d stopped runs and one whole run", readouts, sweep_points);
   checkf(seen_triggers_on(FEEDBACK_CHANNEL, 0x40, 0) >= TRAFFIC_SHOTS, "the whole run gives every feedback trigger");
 }
 
@@ -269,13 +270,14 @@ static void build_reset_sweep(void) {
   drain(20000);
   for (int index = 0; index < EQR_NUM_ERR; index++) read_reg(EQR_ERR(index));
   expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
+  scenario_tones = tones;
   scenario_mask = all_tones(tones);
-  stop_count = RESET_OFFSETS;
+  sweep_points = RESET_OFFSETS;
   expected_records = -1;
 }
 
 static void finish_reset_sweep(void) {
-  check_record_stream(scenario_mask, stop_count);
+  check_record_stream(scenario_mask, sweep_points);
   const struct seen_record *list[EQR_STIM_TONES];
   int last_run = records_of_shot(TRAFFIC_SHOTS - 1, list, EQR_STIM_TONES);
   checkf(last_run >= scenario_tones, "the last shot of the whole run has its %d records (%d seen)", scenario_tones,
@@ -283,7 +285,7 @@ static void finish_reset_sweep(void) {
   checkf(seen_triggers_on(FEEDBACK_CHANNEL, 0x40, 0) >= TRAFFIC_SHOTS, "the whole run gives every feedback trigger");
 }
 
-/* Swap requested at every cycle of a shot boundary, and while windows run back to back */
+/* Swap requested across shot boundaries, and while windows run back to back */
 #define SWAP_RUNS 30
 #define SWAP_SHOTS 3
 #define SWAP_FIRST 40
@@ -1024,21 +1026,9 @@ static void finish_collision_run(void) {
          ARMED_NULLS * scenario_tones);
 }
 
-static void set_tones(void) { scenario_tones = EQR_NUM_TONES; }
-
-static void build_stop(void) {
-  set_tones();
-  build_stop_sweep();
-}
-
-static void build_reset(void) {
-  set_tones();
-  build_reset_sweep();
-}
-
 const struct scenario eqr_release_scenarios[] = {
-    {"stop_sweep", build_stop, finish_stop_sweep},
-    {"reset_sweep", build_reset, finish_reset_sweep},
+    {"stop_sweep", build_stop_sweep, finish_stop_sweep},
+    {"reset_sweep", build_reset_sweep, finish_reset_sweep},
     {"swap_sweep", build_swap_sweep, 0},
     {"counter_saturation", build_counter_saturation, 0},
     {"credit_edge", build_credit_edge, finish_credit_edge},
