@@ -83,7 +83,7 @@ accuracy runs, on NUM_TONES 1, MAX_WINDOW 64 and 512 and NUM_PEERS 0.
 
 The release scenarios below aim at data corruption and hangs. Their expected
 values come from the model, as in every scenario, and each adds its own checks
-on record order and program outcome.
+on record order, counters or program outcome.
 
 .. list-table::
    :header-rows: 1
