@@ -179,6 +179,9 @@ struct window {
   unsigned counted_flags;
   int null_waiting;
   int delivered;
+  int64_t null_tick;
+  int started;
+  int64_t last_start;
   int popped;
   int results_left;
   struct window_tone tone[NUM_TONES];
@@ -216,6 +219,9 @@ struct rx_port {
   int pending_marks;
   int count;
   struct rx_entry queue[RX_QUEUE_DEPTH];
+  int held;
+  int held_data;
+  int64_t held_ts;
 };
 
 struct slot {
@@ -294,6 +300,11 @@ struct model {
   int64_t wait_start_tick;
   unsigned wait_hold_pc;
   int64_t wait_hold_until;
+  int watch_peer;
+  unsigned watch_pc;
+  int64_t watch_until;
+  unsigned watch_bits, watch_leak, watch_rep[4];
+  int watch_flagacc;
   int64_t stop_tick;
   int64_t halt_tick;
   int64_t tref_load_tick;

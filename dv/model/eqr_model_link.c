@@ -4,11 +4,13 @@
 
 #include "eqr_model.h"
 
-/* Last tick whose frames a timebase jump discards */
+/* Last tick whose frames a timebase jump discards, and the tick it empties the queues */
 static int64_t quiet_until;
+static int64_t empty_tick;
 
 void eqr_link_reset(void) {
   quiet_until = -1000;
+  empty_tick = -1000;
   eqr_m.tx_seq = 0;
   eqr_m.frame_out_count = 0;
   memset(eqr_m.rx, 0, sizeof(eqr_m.rx));
@@ -51,19 +53,21 @@ void eqr_link_enable(uint32_t old_mask, uint32_t new_mask) {
 }
 
 void eqr_link_timebase(void) {
-  for (int p = 0; p < PEER_PORTS; p++) clear_port(&eqr_m.rx[p]);
   quiet_until = eqr_m.tick + 2;
+  empty_tick = eqr_m.tick + 2;
 }
 
-static void receive(int peer, int data) {
+/* Check a frame held from the previous cycle; its counters step one cycle later */
+static void receive(int peer, int data, int64_t arrival) {
   struct rx_port *port = &eqr_m.rx[peer];
   unsigned upper = ((unsigned)data >> 8) & 0xFF;
   int seq = (data >> 12) & 15;
+  int64_t count_tick = eqr_m.tick + 1;
 
   /* Check CRC */
   if (eqr_crc8(upper) != (data & 0xFF)) {
     port->pending_marks |= MARK_CRC;
-    eqr_event(eqr_m.tick, ERR_CRC, 1, IRQ_ERROR, 1);
+    eqr_event(count_tick, ERR_CRC, 1, IRQ_ERROR, 1);
     return;
   }
 
@@ -73,7 +77,7 @@ static void receive(int peer, int data) {
     port->pending_marks = 0;
   } else if (seq != ((port->last_seq + 1) & 15)) {
     unsigned lost = (unsigned)((seq - port->last_seq - 1) & 15);
-    eqr_event(eqr_m.tick, ERR_LOST_FRAMES, lost, IRQ_ERROR, 1);
+    eqr_event(count_tick, ERR_LOST_FRAMES, lost, IRQ_ERROR, 1);
     port->pending_marks |= MARK_LOSS;
   }
   port->last_seq = seq;
@@ -81,7 +85,7 @@ static void receive(int peer, int data) {
   /* Enter the queue */
   if (port->count >= RX_QUEUE_DEPTH) {
     port->pending_marks |= MARK_LOSS;
-    eqr_event(eqr_m.tick, ERR_QUEUE_OVERFLOW, 1, IRQ_ERROR, 1);
+    eqr_event(count_tick, ERR_QUEUE_OVERFLOW, 1, IRQ_ERROR, 1);
     return;
   }
   struct rx_entry *entry = &port->queue[port->count++];
@@ -89,15 +93,28 @@ static void receive(int peer, int data) {
   entry->state = (data >> 10) & 3;
   entry->flagged = (data >> 9) & 1;
   entry->marks = port->pending_marks;
-  entry->arrival = eqr_m.ts;
-  entry->visible_tick = eqr_m.tick + 2;
+  entry->arrival = arrival;
+  entry->visible_tick = eqr_m.tick + 1;
   port->pending_marks = 0;
 }
 
+/* Runs after the sequencer, so that a pop in this cycle makes room for the frame held from the last one */
 void eqr_link_rx(const int *rx_valid, const int *rx_data) {
-  if (eqr_m.tick <= quiet_until) return;
   for (int p = 0; p < NUM_PEERS; p++) {
-    if (!((eqr_m.peer_enable >> p) & 1) || !rx_valid[p]) continue;
-    receive(p, rx_data[p] & 0xFFFF);
+    struct rx_port *port = &eqr_m.rx[p];
+    int enabled = (eqr_m.peer_enable >> p) & 1;
+
+    /* Check the held frame if the port stayed enabled */
+    if (port->held && enabled) receive(p, port->held_data, port->held_ts);
+    port->held = 0;
+
+    if (eqr_m.tick == empty_tick) clear_port(port);
+
+    /* Hold a new frame for one cycle */
+    if (eqr_m.tick > quiet_until && enabled && rx_valid[p]) {
+      port->held = 1;
+      port->held_data = rx_data[p] & 0xFFFF;
+      port->held_ts = eqr_m.ts;
+    }
   }
 }

@@ -46,6 +46,7 @@ void eqr_seq_reset(void) {
   eqr_m.exec_tick = 0;
   eqr_m.wait_started = 0;
   eqr_m.wait_hold_until = -1;
+  eqr_m.watch_peer = -1;
   eqr_m.stop_tick = -1;
   eqr_m.halt_tick = -1;
   eqr_m.tref_load_tick = -1;
@@ -122,6 +123,7 @@ static void abort_at(int cause, unsigned pc) {
   eqr_m.cause = cause;
   eqr_m.abort_pc = pc;
   eqr_m.wait_started = 0;
+  eqr_m.watch_peer = -1;
   eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
   eqr_event(eqr_m.tick, -1, 0, IRQ_ABORT, 0);
   eqr_event(eqr_m.tick, ERR_ABORTED, 1, IRQ_ERROR, 0);
@@ -154,6 +156,7 @@ void eqr_seq_start(int64_t tick) {
   eqr_m.run_tick = tick + 2;
   eqr_m.wait_started = 0;
   eqr_m.wait_hold_until = -1;
+  eqr_m.watch_peer = -1;
   eqr_m.stop_tick = -1;
   memset(eqr_m.reg, 0, sizeof(eqr_m.reg));
   memset(eqr_m.rep, 0, sizeof(eqr_m.rep));
@@ -387,19 +390,28 @@ static int wait_peer(uint64_t inst) {
   return 1;
 }
 
+static int peer_usable(int peer) { return peer < NUM_PEERS && ((eqr_m.peer_enable >> peer) & 1); }
+
+/* Keep checking the peer's enable after the WAIT until its successor executes */
+static void watch_peer(uint64_t inst, unsigned wait_pc, const unsigned *rep) {
+  if (!F_PEER_MODE(inst) || eqr_m.seq_state != SEQ_RUNNING || eqr_m.exec_tick <= eqr_m.tick + 1) return;
+  eqr_m.watch_peer = (int)F_PEER(inst);
+  eqr_m.watch_pc = wait_pc;
+  eqr_m.watch_until = eqr_m.exec_tick;
+  memcpy(eqr_m.watch_rep, rep, sizeof(eqr_m.watch_rep));
+}
+
 static void do_wait(uint64_t inst) {
+  int bad;
+  if (F_PEER_MODE(inst))
+    bad = !peer_usable((int)F_PEER(inst));
+  else
+    bad = !eqr_m.wait_started && (F_TONES(inst) >> NUM_TONES) != 0;
+  if (bad) {
+    abort_program(CAUSE_PROGRAM);
+    return;
+  }
   if (!eqr_m.wait_started) {
-    int bad;
-    if (F_PEER_MODE(inst)) {
-      int peer = (int)F_PEER(inst);
-      bad = peer >= NUM_PEERS || !((eqr_m.peer_enable >> peer) & 1);
-    } else {
-      bad = (F_TONES(inst) >> NUM_TONES) != 0;
-    }
-    if (bad) {
-      abort_program(CAUSE_PROGRAM);
-      return;
-    }
     eqr_m.wait_started = 1;
     eqr_m.wait_start_tick = eqr_m.tick;
   }
@@ -415,9 +427,15 @@ static void do_wait(uint64_t inst) {
     /* The word after the WAIT is decoded from a register only from the WAIT's second cycle on, so a
        WAIT that completes at once leaves its BRANCH to run as an ordinary instruction */
     if (OP(eqr_m.prog[next]) == OP_BRANCH && eqr_m.tick > start) {
+      unsigned rep[4];
+      memcpy(rep, eqr_m.rep, sizeof(rep));
+      eqr_m.watch_bits = eqr_m.bits;
+      eqr_m.watch_leak = eqr_m.leak;
+      eqr_m.watch_flagacc = eqr_m.flagacc;
       eqr_m.pc = next;
       do_branch(eqr_m.prog[next], start);
       if (eqr_m.seq_state == SEQ_RUNNING) hold_wait(wait_pc, eqr_m.exec_tick);
+      watch_peer(inst, wait_pc, rep);
     } else {
       advance(next, eqr_m.tick + 1);
     }
@@ -433,6 +451,10 @@ static void do_wait(uint64_t inst) {
     eqr_m.flagacc = 1;
     eqr_m.rtime = (int64_t)(((uint64_t)eqr_m.ts + 1) & TS_MASK);
     advance(F_TIMEOUT_TARGET(inst), start + (int64_t)F_T(inst) + 2);
+    eqr_m.watch_bits = eqr_m.bits;
+    eqr_m.watch_leak = eqr_m.leak;
+    eqr_m.watch_flagacc = eqr_m.flagacc;
+    watch_peer(inst, wait_pc, eqr_m.rep);
     return;
   }
   eqr_m.exec_tick = eqr_m.tick + 1;
@@ -559,6 +581,18 @@ void eqr_seq_cycle(void) {
   if (eqr_m.tick == eqr_m.tref_load_tick) {
     eqr_m.tref = eqr_m.rtime = eqr_m.ts;
     eqr_m.tref_load_tick = -1;
+  }
+
+  /* A peer disabled after its WAIT ended but before the successor executes still aborts the WAIT, and the
+     pending BRANCH leaves no trace */
+  if (eqr_m.watch_peer >= 0 && (eqr_m.seq_state != SEQ_RUNNING || eqr_m.tick >= eqr_m.watch_until))
+    eqr_m.watch_peer = -1;
+  if (eqr_m.watch_peer >= 0 && !peer_usable(eqr_m.watch_peer)) {
+    eqr_m.bits = eqr_m.watch_bits;
+    eqr_m.leak = eqr_m.watch_leak;
+    eqr_m.flagacc = eqr_m.watch_flagacc;
+    memcpy(eqr_m.rep, eqr_m.watch_rep, sizeof(eqr_m.rep));
+    abort_at(CAUSE_PROGRAM, eqr_m.watch_pc);
   }
 
   unsigned pc = stage_pc();

@@ -29,10 +29,12 @@ static int tone_count(unsigned tones) {
        var##_i++, var = (eqr_m.win_head + var##_i) % WINDOW_LIST)
 
 static int64_t queue_last_left;
+static int64_t builder_free;
 
 void eqr_windows_reset(void) {
   memset(eqr_m.windows, 0, sizeof(eqr_m.windows));
   queue_last_left = -1;
+  builder_free = 0;
   eqr_m.win_head = 0;
   eqr_m.win_count = 0;
   eqr_m.open_window = -1;
@@ -164,6 +166,8 @@ int eqr_window_arm(int64_t trig_time, int offset, int length, unsigned tones, in
   w->arm_tick = eqr_m.tick;
   w->n0 = 4 * (trig_time + (eqr_m.active.delay & 0xFF)) + offset + ((eqr_m.active.delay >> 8) & 3);
   w->status = WIN_QUEUED;
+  w->null_tick = -1;
+  w->last_start = -1;
   w->queue_ready = INT64_MAX;
   w->queue_left = -1;
   w->results_left = tone_count(tones);
@@ -225,11 +229,15 @@ int eqr_windows_in_flight(void) {
   return 0;
 }
 
+/* A shot stays armed until 4 cycles after the start of its last record */
+static int shot_armed(const struct window *w) {
+  return w->started < tone_count(w->tones) || eqr_m.tick < w->last_start + 4;
+}
+
 int eqr_shots_armed(void) {
   int count = 0;
   FOR_WINDOWS(index) {
-    struct window *w = eqr_window_at(index);
-    if (w->delivered < tone_count(w->tones)) count++;
+    if (shot_armed(eqr_window_at(index))) count++;
   }
   return count;
 }
@@ -455,6 +463,35 @@ void eqr_adc_cycle(int adc_valid, const int *adc_i, const int *adc_q, int adc_ov
   }
 }
 
+/* Start the next record, in shot and tone order, from the cycle after its result reached the slots */
+static void build_records(void) {
+  if (eqr_m.tick < builder_free) return;
+  FOR_WINDOWS(index) {
+    struct window *w = eqr_window_at(index);
+    if (w->started >= tone_count(w->tones)) continue;
+
+    int position = 0;
+    int tone = 0;
+    for (int t = 0; t < NUM_TONES; t++) {
+      if (!((w->tones >> t) & 1)) continue;
+      if (position++ == w->started) {
+        tone = t;
+        break;
+      }
+    }
+    int64_t reached = -1;
+    if (w->null_tick >= 0)
+      reached = w->null_tick;
+    else if (w->status != WIN_NULL && w->tone[tone].done)
+      reached = w->tone[tone].slot_tick;
+    if (reached < 0 || eqr_m.tick <= reached) return;
+    w->started++;
+    w->last_start = eqr_m.tick;
+    builder_free = eqr_m.tick + 2;
+    return;
+  }
+}
+
 /* Deliver results that reach the slots on this tick */
 void eqr_windows_tick(void) {
   window_queue_tick();
@@ -481,6 +518,7 @@ void eqr_windows_tick(void) {
         for (int t = 0; t < NUM_TONES; t++)
           if ((w->tones >> t) & 1) eqr_seq_slot_write(t, w->shot, STATE_NONE, w->null_cause, 0);
         w->delivered = tone_count(w->tones);
+        w->null_tick = eqr_m.tick;
         w->null_waiting = 0;
         eqr_m.null_waiting--;
       }
@@ -488,11 +526,13 @@ void eqr_windows_tick(void) {
     }
   }
 
+  build_records();
+
   /* Drop windows that are finished and fully sent */
   while (eqr_m.win_count > 0) {
     struct window *w = eqr_window_at(eqr_m.win_head);
     if (w->status == WIN_QUEUED || w->status == WIN_OPEN || w->queue_left < 0) break;
-    if (w->delivered < tone_count(w->tones) || w->popped < tone_count(w->tones)) break;
+    if (w->delivered < tone_count(w->tones) || w->popped < tone_count(w->tones) || shot_armed(w)) break;
     eqr_m.win_head = (eqr_m.win_head + 1) % WINDOW_LIST;
     eqr_m.win_count--;
   }

@@ -1157,6 +1157,48 @@ static void test_abort_meetings(void) {
   check_abort(read_status(), EQR_ABORT_ORDER, 17, "stalled TRIG for a taken time");
 }
 
+/* Peer disabled after a frame completed its WAIT and while the joined BRANCH is pending */
+static void test_peer_disable(void) {
+  if (NUM_PEERS == 0) return;
+  printf("link: peer disabled while the joined BRANCH is pending\n");
+  static const struct {
+    int delay;
+    int aborts;
+    const char *title;
+  } cases[] = {
+      {2, 1, "bit reads 0 in the first pending cycle"},
+      {4, 1, "bit reads 0 in the last cycle before the successor"},
+      {5, 0, "bit reads 0 in the cycle the successor executes"},
+  };
+  uint64_t program[] = {
+      set_reg(2, 0),
+      EQR_F_OP(EQR_OP_WAIT) | EQR_F_PEER_MODE(1) | EQR_F_REG(2) | EQR_F_TIMEOUT_TARGET(4) | EQR_F_T(40),
+      EQR_F_OP(EQR_OP_BRANCH) | EQR_F_MASK(1) | EQR_F_VALUE(1) | EQR_F_POLICY_TARGET(4) | EQR_F_TAKEN_TARGET(4),
+      op_word(EQR_OP_HALT),
+      op_word(EQR_OP_HALT),
+  };
+
+  /* The WAIT starts 4 cycles after the START write and the frame completes it one cycle later, so the
+     successor executes 4 cycles after the completion */
+  for (int index = 0; index < (int)(sizeof(cases) / sizeof(cases[0])); index++) {
+    start_from_reset();
+    apb(1, EQR_PEER_ENABLE, 1, NULL);
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    start_program(0);
+    run(1);
+    send_peer(eqr_frame(0, 1, 0));
+    run(cases[index].delay);
+    apb(1, EQR_PEER_ENABLE, 0, NULL);
+    run(10);
+    uint32_t status = read_status();
+    if (cases[index].aborts) {
+      check_abort(status, EQR_ABORT_PROGRAM, 1, cases[index].title);
+    } else {
+      check((status & 3) == EQR_STATE_HALTED && ((status >> 8) & 0x3FF) == 4, cases[index].title);
+    }
+  }
+}
+
 static void test_registers(void) {
   printf("registers: read-back and bus errors\n");
   start_from_reset();
@@ -1190,6 +1232,7 @@ int main(void) {
   test_late_and_timeout();
   test_resolution();
   test_link();
+  test_peer_disable();
   test_wait_timing();
   test_trigger_queue();
   test_window_queue();
