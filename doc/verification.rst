@@ -61,7 +61,9 @@ Top-level scenarios
 -------------------
 
 Each scenario of ``make tb-test`` is a named list of host operations and
-stimulus settings in ``dv/stim/``. The scenarios cover ordinary operation
+stimulus settings in ``dv/stim/``. Its traces and the ready pattern of the
+stream sink are drawn from generators seeded from the scenario's name and the
+run seed, so you get the same run from a scenario alone as in the suite. The scenarios cover ordinary operation
 (``one_tone``, ``eight_tones``, ``feedback``), the corner cases of the
 requirements (``cable_delay``, ``early_first_cycle``, ``result_timeout``,
 ``swap_mid_shot``, ``band_edge``, ``gap_final_cycle``), one scenario per review
@@ -115,10 +117,14 @@ on record order, counters or program outcome.
        sent frame, every shot whose readout never left coming out ABORTED
    * - ``peer_disable_wait``
      - PEER_ENABLE cleared while a WAIT waits on that port, around the cycle in
-       which its frame arrives
+       which its frame completes the WAIT. A run whose bit reads 0 by that
+       cycle ends ABORTED with cause PROGRAM at the WAIT's address, a later one
+       on the excited path
    * - ``rx_full_pop``
      - A frame arriving at a full receive queue 1 to 6 cycles after the START
-       write, around the first cycle in which the WAIT drops a queued frame
+       write, around the first cycle in which the WAIT drops a queued frame.
+       Exactly the two frames that find no pop in their own or the next cycle
+       are dropped, and only their WAITs time out
    * - ``collision_queue``
      - Seven windows colliding with a long open window fill the window queue,
        so each later MEASURE waits for a COLLISION window to leave

@@ -797,8 +797,16 @@ static void finish_abort_sweep(void) {
 #define DISABLE_TIMEOUT 600
 #define DISABLE_RUNS 10
 
+#define DISABLE_WAIT_PC 2
+
 static const int disable_at[DISABLE_RUNS] = {100, 100, 296, 297, 298, 299, 300, 301, 302, 303};
 static const int enable_at[DISABLE_RUNS] = {200, 0, 420, 420, 420, 420, 420, 420, 420, 420};
+static int disable_aborts;
+
+/* The disable write completes at offset disable_at, so the bit reads 0 from the next cycle. The frame
+   completes the WAIT 2 cycles after it is on the port and the successor runs one cycle later, so a bit
+   that reads 0 by the completion cycle aborts the WAIT. */
+static int disable_aborts_wait(int run) { return disable_at[run] + 1 <= DISABLE_FRAME + 2; }
 
 static void disable_peers(int64_t ts, int *rx_valid, int *rx_data) {
   int64_t offset = (ts - DISABLE_MARK) % DISABLE_STRIDE;
@@ -837,6 +845,7 @@ static void build_peer_disable_wait(void) {
   write_reg(EQR_START_PC, 0);
 
   note("port 0 disabled while its WAIT runs, around the cycle its frame arrives");
+  int aborts = 0;
   for (int run = 0; run < DISABLE_RUNS; run++) {
     int64_t mark = DISABLE_MARK + DISABLE_STRIDE * run;
     write_reg(EQR_PEER_ENABLE, 1);
@@ -850,12 +859,23 @@ static void build_peer_disable_wait(void) {
       idle_until(mark + enable_at[run] - 1);
       timed_write(EQR_PEER_ENABLE, 1);
     }
-    wait_halt(4000, EQR_STATE_HALTED);
-    expect_reg(EQR_STATUS, EQR_STATE_HALTED, EQR_STATUS_STATE_MASK);
+    if (disable_aborts_wait(run)) {
+      wait_halt(4000, EQR_STATE_ABORTED);
+      expect_reg(EQR_STATUS,
+                 EQR_STATE_ABORTED | EQR_ABORT_PROGRAM << EQR_STATUS_CAUSE_SHIFT | DISABLE_WAIT_PC << EQR_STATUS_PC_SHIFT,
+                 EQR_STATUS_STATE_MASK | EQR_STATUS_CAUSE_MASK << EQR_STATUS_CAUSE_SHIFT |
+                     EQR_STATUS_PC_MASK << EQR_STATUS_PC_SHIFT);
+      aborts++;
+    } else {
+      wait_halt(4000, EQR_STATE_HALTED);
+      expect_reg(EQR_STATUS, EQR_STATE_HALTED, EQR_STATUS_STATE_MASK);
+    }
     drain(4000);
   }
   for (int index = 0; index < EQR_NUM_ERR; index++) read_reg(EQR_ERR(index));
-  planned_paths = DISABLE_RUNS;
+  expect_counter(EQR_ERR_ABORTED, (uint32_t)aborts);
+  disable_aborts = aborts;
+  planned_paths = DISABLE_RUNS - aborts;
   expected_records = 0;
 }
 
@@ -869,8 +889,10 @@ static void finish_peer_disable_wait(void) {
     paths[seen->waveform & 3]++;
     total++;
   }
-  report("peer waits: %d clear, %d excited, %d flagged, %d timed out", paths[0], paths[1], paths[2], paths[3]);
-  checkf(total == planned_paths, "%d peer WAITs ended on a path, expected %d", total, planned_paths);
+  report("peer waits: %d clear, %d excited, %d flagged, %d timed out, %d aborted PROGRAM", paths[0], paths[1],
+         paths[2], paths[3], disable_aborts);
+  checkf(total == planned_paths && paths[1] == planned_paths,
+         "%d peer WAITs ended on a path, %d on the excited one, expected %d", total, paths[1], planned_paths);
 }
 
 /* A frame arriving at a full receive queue around the cycle in which a WAIT starts to drop its frames */
@@ -880,6 +902,7 @@ static void finish_peer_disable_wait(void) {
 #define FULL_START 60
 #define FULL_RUNS 6
 #define FULL_TIMEOUT 100
+#define FULL_DROPPED 2
 
 static void full_queue_peers(int64_t ts, int *rx_valid, int *rx_data) {
   if (ts < FULL_MARK) return;
@@ -891,7 +914,10 @@ static void full_queue_peers(int64_t ts, int *rx_valid, int *rx_data) {
     rx_data[0] = frame_word((int)(offset - FULL_FILL), 0, 0);
   }
 
-  /* The START write completes at offset FULL_START + 1, and run r puts the ninth frame r + 1 cycles later */
+  /* The START write completes at offset FULL_START + 1, and run r puts the ninth frame r + 1 cycles later.
+     The WAIT starts dropping at offset FULL_START + 5, so the ninth frame of runs 0 and 1 meets a full queue
+     and is dropped, and that of run 2 or 3 finds room made by the pop in the cycle after or the cycle it is
+     on the port. */
   if (offset == FULL_START + 1 + run + 1) {
     rx_valid[0] = 1;
     rx_data[0] = frame_word(8, 1, 0);
@@ -940,6 +966,8 @@ static void build_rx_full_pop(void) {
     drain(4000);
   }
   for (int index = 0; index < EQR_NUM_ERR; index++) read_reg(EQR_ERR(index));
+  expect_counter(EQR_ERR_QUEUE_OVERFLOW, FULL_DROPPED);
+  expect_counter(EQR_ERR_LOST_FRAMES, 0);
   planned_paths = FULL_RUNS;
   expected_records = 0;
 }
@@ -956,6 +984,8 @@ static void finish_rx_full_pop(void) {
   }
   report("peer waits: %d clear, %d excited, %d flagged, %d timed out", paths[0], paths[1], paths[2], paths[3]);
   checkf(total == planned_paths, "%d peer WAITs ended on a path, expected %d", total, planned_paths);
+  checkf(paths[3] == FULL_DROPPED && paths[1] == planned_paths - FULL_DROPPED,
+         "a WAIT times out exactly where its frame was dropped (%d timed out, %d excited)", paths[3], paths[1]);
 }
 
 /* Null windows whose records wait behind a long open window */
