@@ -24,6 +24,7 @@ enum eqr_op_kind {
 
 /* Scenario: the sequence of host operations and the stimulus settings */
 int eqr_scn_open(const char *name, int seed);
+int eqr_scn_seed(void);
 int eqr_scn_next_op(int *kind, int *addr, uint32_t *data);
 void eqr_scn_read_result(int addr, uint32_t data, int slverr);
 

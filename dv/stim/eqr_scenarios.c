@@ -449,6 +449,11 @@ const char *eqr_scn_name(int index) {
   return entry ? entry->name : "";
 }
 
+static uint64_t scenario_seed;
+
+/* Seed for the bench's own generators, so that a scenario runs the same alone or in the suite */
+int eqr_scn_seed(void) { return (int)(uint32_t)(scenario_seed ^ scenario_seed >> 32); }
+
 int eqr_scn_open(const char *name, int seed) {
   for (int index = 0; index < eqr_scn_count(); index++) {
     const struct scenario *entry = scenario_at(index);
@@ -456,8 +461,9 @@ int eqr_scn_open(const char *name, int seed) {
     scn_begin(entry);
     uint64_t hash = 1469598103934665603ull;
     for (const char *letter = name; *letter; letter++) hash = (hash ^ (uint8_t)*letter) * 1099511628211ull;
+    scenario_seed = hash ^ (uint64_t)(uint32_t)seed;
     entry->build();
-    eqr_stim_open(&stim, hash ^ (uint64_t)(uint32_t)seed);
+    eqr_stim_open(&stim, scenario_seed);
     printf("[%s] %d host operations, seed %d\n", scenario_name, op_count_total(), seed);
     return 1;
   }

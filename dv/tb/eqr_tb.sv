@@ -382,6 +382,7 @@ module eqr_tb;
     sink.beats = 0;
     sink.stalls = 0;
     sink.ready_percent = 100;
+    sink.reseed(eqr_scn_seed());
     sink.arm_hold(-1);
     host = HOST_RESET;
     host_count = BENCH_RESET_CYCLES;

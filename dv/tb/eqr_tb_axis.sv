@@ -57,6 +57,10 @@ package eqr_tb_axis_pkg;
       end
     endfunction
 
+    function void reseed(int seed);
+      random_state = 32'(seed);
+    endfunction
+
     function void flush();
       packet.delete();
       records.delete();

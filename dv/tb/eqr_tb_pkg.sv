@@ -33,6 +33,7 @@ package eqr_tb_pkg;
     input longint trigger_ts,
     input longint accepted_ts
   );
+  import "DPI-C" function int eqr_scn_seed();
   import "DPI-C" function int eqr_scn_count();
   import "DPI-C" function string eqr_scn_name(input int index);
   import "DPI-C" function int eqr_scn_strobe();
