@@ -61,7 +61,9 @@ Top-level scenarios
 -------------------
 
 Each scenario of ``make tb-test`` is a named list of host operations and
-stimulus settings in ``dv/stim/``. The scenarios cover ordinary operation
+stimulus settings in ``dv/stim/``. Its traces and the ready pattern of the
+stream sink are drawn from generators seeded from the scenario's name and the
+run seed, so you get the same run from a scenario alone as in the suite. The scenarios cover ordinary operation
 (``one_tone``, ``eight_tones``, ``feedback``), the corner cases of the
 requirements (``cable_delay``, ``early_first_cycle``, ``result_timeout``,
 ``swap_mid_shot``, ``band_edge``, ``gap_final_cycle``), one scenario per review
@@ -80,6 +82,55 @@ scenarios (``trigger_queue_release``, ``window_queue_release``,
 queue entry is freed, the address recorded by each kind of abort, and RTIME
 after a WAIT that completes at once. ``make tb-test-ends`` runs the suite, without the three
 accuracy runs, on NUM_TONES 1, MAX_WINDOW 64 and 512 and NUM_PEERS 0.
+
+The release scenarios below aim at data corruption and hangs. Their expected
+values come from the model, as in every scenario, and each adds its own checks
+on record order, counters or program outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Purpose
+   * - ``stop_sweep``
+     - CTRL.STOP at 42 points of a run whose shots have records, captures,
+       sent frames and a peer WAIT in flight, then a whole run
+   * - ``reset_sweep``
+     - Reset of 1 to 3 cycles at 15 points of the same run, some with a swap
+       pending, an access in the first cycle after each, and a whole run after
+       the last
+   * - ``swap_sweep``
+     - CTRL.SWAP at 30 points across shot boundaries with new phases and
+       tables, and held pending while windows run back to back
+   * - ``counter_saturation``
+     - Link error counters filled to 0xFFFE, taken past 0xFFFF by several
+       events in one cycle, hit again when saturated and cleared in a burst
+       (timebase jumps on a build without peers)
+   * - ``credit_edge``
+     - Record FIFO full with fewer free credits than enabled tones, released
+       one record at a time so that MEASURE runs at the credit edge
+   * - ``link_reorder``
+     - Peer frames reordered, duplicated, corrupted, lost and late while each
+       shot waits on its own frame, with exactly one path per WAIT
+   * - ``abort_sweep``
+     - LATE abort at 48 points of three overlapping shots with captures and a
+       sent frame, every shot whose readout never left coming out ABORTED
+   * - ``peer_disable_wait``
+     - PEER_ENABLE cleared while a WAIT waits on that port, around the cycle in
+       which its frame completes the WAIT. A run whose bit reads 0 by that
+       cycle ends ABORTED with cause PROGRAM at the WAIT's address, a later one
+       on the excited path
+   * - ``rx_full_pop``
+     - A frame arriving at a full receive queue 1 to 6 cycles after the START
+       write, around the first cycle in which the WAIT drops a queued frame.
+       Exactly the two frames that find no pop in their own or the next cycle
+       are dropped, and only their WAITs time out
+   * - ``collision_queue``
+     - Seven windows colliding with a long open window fill the window queue,
+       so each later MEASURE waits for a COLLISION window to leave
+   * - ``armed_limit``
+     - The same windows paced so that the queue never fills, and a last
+       MEASURE held only by eight armed shots whose records are not all in
 
 Coverage
 --------
