@@ -1155,10 +1155,9 @@ within a shot. A record is two beats:
      - integrated Q, signed
 
 The record builder starts at most one record every other cycle, in shot
-order and in tone order within a shot. A record can start in the cycle after
-its result, or its null window, reaches the result slots (the cycle in which a
-WAIT would see it), and after the previous record of any shot started two or
-more cycles earlier. Its header beat enters the record FIFO in the cycle after
+order and in tone order within a shot. A record can start one cycle after a
+WAIT could first see its result or its null window in the result slots, and
+two or more cycles after the previous record of any shot started. Its header beat enters the record FIFO in the cycle after
 the start and its IQ beat in the cycle after that. A shot leaves the count of
 eight armed shots 2 cycles after the IQ beat of its last record enters, so a
 MEASURE stalled only by that count executes in the fourth cycle after the
