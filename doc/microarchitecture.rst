@@ -243,10 +243,10 @@ includes the SRAM macros. The full default build has not been measured yet.
      - Setup fast (ns)
      - Hold fast (ns)
    * - ``t1_eqr_demod``
-     - 135,602
+     - 136,671
      - none
      - see below
-     - -3.081
+     - -2.451
      - 0.066
      - see below
      - -0.086
@@ -302,17 +302,17 @@ in the RTL and do not appear as multipliers in ``synth_multipliers.txt``.
      - 16
      - 17 x 20
      - 37
-     - ``eqr_demod.sv``, function ``product``
+     - ``eqr_demod_tone.sv``, function ``product``
    * - NCO, correction
      - 8
      - 17 x 15
      - 32
-     - ``eqr_nco.sv`` line 180 and 181
+     - ``eqr_nco.sv`` line 183 and 184
    * - NCO, phase
      - 5
      - 30 x 15, 15 x 15, 32 x 4 (two) and 32 x 3
      - 30, 15, 32 and 31
-     - ``eqr_nco.sv`` line 71, 72 and 77
+     - ``eqr_nco.sv`` line 74, 75 and 80
    * - Integrator
      - 4
      - 16 x 20
@@ -337,20 +337,21 @@ in the RTL and do not appear as multipliers in ``synth_multipliers.txt``.
 Every product is Booth-encoded except the 32 x 3 one, which is below the
 4 x 4 operand size that Booth encoding takes and has a constant operand.
 
-In ``t1_eqr_demod`` the NCO takes 34,928 cells and its eight quarter-wave
-tables 1,882 cells each, and the mixer and masked sum take the other 101,247.
+In ``t1_eqr_demod`` the NCO takes 36,092 cells and its eight quarter-wave
+tables 15,056 cells together, the mixer and masked sum of the tone 85,111, and
+the control shared by the tones 412.
 
 The worst setup paths at the slow corner are these. A path that starts at a
 unit input carries the full 5.0 ns input delay, although at the top the same
 path starts at a register.
 
 * Demodulator: ``acq_demod_lanes_s4_i`` through a lane product into
-  ``demod_prod_s5`` at -3.081 ns. From a register (register-to-register paths
-  of the same netlist, reported by OpenSTA by hand, as ``make synth`` lists only
-  the worst paths overall), the NCO output
-  ``nco_demod_cos_s4`` or ``nco_demod_sin_s4`` into the lane products, the
-  worst slack is -0.065 ns, because each NCO bit drives 100 to 130 loads
-  unbuffered (2.1 ns clock-to-output).
+  ``demod_prod_s5`` at -2.451 ns. From a register (register-to-register paths
+  of the same netlist, reported by OpenSTA by hand), the NCO output
+  ``nco_demod_cos_s4`` or ``nco_demod_sin_s4`` into the lane products has
+  +1.196 ns, the worst register-to-register path of the run. With one copy of
+  each NCO output the same path was at -0.065 ns, because each bit drove 99
+  loads with 2.21 ns clock-to-output. Two copies halve the fanout (1.16 ns).
 * Discriminator: the unit input ``cfg_disc_i`` (shift) through the stage-8
   centring into ``x_s9`` at -0.473 ns. Register to register (reported the
   same way), the rotation
