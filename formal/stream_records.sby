@@ -1,17 +1,16 @@
-# Bounded proof. A shot of both tones, armed in the first cycle after reset with its results one
-# cycle later, reaches shot_done in step 8, which is the record sequence of one shot at two tones
-# (two records, four beats). Depth 11 covers that shot and leaves two steps for a late result, a
-# null window or the next shot.
+# Unbounded proof by k-induction of the record order at the builder output. Each stream_records
+# proof checks one group of the harness and assumes the other groups one cycle earlier, so together
+# they are one induction of length 2 over all groups.
 
 [options]
-mode bmc
-depth 11
+mode prove
+depth 2
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -DEQR_NUM_TONES=2 -DEQR_MAX_WINDOW=64 -DEQR_NUM_PEERS=1 --top eqr_stream_builder_formal eqr_pkg.sv eqr_stream_queue.sv eqr_stream_builder.sv eqr_stream_builder_formal.sv
+read_slang -G CHECK_GROUP=1 -DEQR_NUM_TONES=2 -DEQR_MAX_WINDOW=64 -DEQR_NUM_PEERS=1 --top eqr_stream_builder_formal eqr_pkg.sv eqr_stream_queue.sv eqr_stream_builder.sv eqr_stream_builder_formal.sv
 prep -top eqr_stream_builder_formal
 
 [files]

@@ -1,9 +1,9 @@
-# Cover run for the depth of stream_records. A shot of both tones must reach shot_done within
-# 9 steps of reset, so that the bounded proof holds at least one whole shot.
+# Cover run against a vacuous record order proof. A shot of both tones must reach shot_done, and
+# the shot queue must fill after its pointers have wrapped, both within 11 steps of reset.
 
 [options]
 mode cover
-depth 9
+depth 11
 
 [engines]
 smtbmc bitwuzla

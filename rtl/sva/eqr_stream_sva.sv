@@ -438,6 +438,277 @@ module eqr_stream_sva
   records_within_bound :
   assert property (@(posedge clk) disable iff (!checking_q) 32'(order_stall_q) <= ORDER_STALL_LIMIT);
 
+  // Tie the builder state to the record order model, as the induction invariants of the proof do.
+  // The builder state is read upwards by name because its queues sit in generate blocks.
+  localparam int RESULT_QUEUE_DEPTH = 4;
+  localparam int RESULT_PTR_W = $clog2(RESULT_QUEUE_DEPTH);
+  localparam int RESULT_COUNT_W = $clog2(RESULT_QUEUE_DEPTH + 1);
+  localparam int SHOT_COUNT_W = $clog2(SHOT_CREDITS + 1);
+  localparam int AGE_W = 6;
+  localparam int WORK_W = 8;
+  localparam logic [AGE_W-1:0] RESULT_SPACING = AGE_W'(MIN_LENGTH);
+  localparam logic [WORK_W-1:0] WORK_LIMIT = WORK_W'(2 * (NUM_TONES * (SHOT_CREDITS - 1) - 1) + 1);
+
+  typedef struct packed {
+    logic [SHOT_W-1:0]    shot;
+    logic [MAX_TONES-1:0] tones;
+    null_cause_t          cause;
+  } queued_null_t;
+
+  typedef struct packed {
+    logic [SHOT_W-1:0] shot;
+    state_e            state;
+    logic [1:0]        confidence;
+    flags_t            flags;
+    logic [KIDX_W-1:0] index;
+    cplx_out_t         iq;
+  } queued_result_t;
+
+  // Lowest set bit of a shot mask
+  function automatic logic [SLOT_W-1:0] lowest_slot(input logic [SHOT_CREDITS-1:0] shots);
+    logic [SLOT_W-1:0] index;
+    index = '0;
+    for (int i = SHOT_CREDITS - 1; i >= 0; i--) begin
+      if (shots[i]) begin
+        index = SLOT_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  logic                                     build_flight;
+  logic                                     build_header;
+  logic      [      TONE_W-1:0]             flight_tone;
+  logic                                     flight_last;
+  logic                                     build_offset;
+  logic      [      SLOT_W-1:0]             build_slot;
+  logic      [        SLOT_W:0]             build_count;
+  logic      [   MAX_TONES-1:0]             build_done;
+  logic      [   MAX_TONES-1:0]             builder_done;
+  cplx_out_t                                builder_iq;
+  logic                                     builder_iq_end;
+  logic                                     builder_beat_end;
+  logic      [SHOT_COUNT_W-1:0]             shot_count;
+  logic      [      SLOT_W-1:0]             shot_read;
+  logic      [      SLOT_W-1:0]             shot_write;
+  logic      [SHOT_COUNT_W-1:0]             null_count;
+  logic      [      SLOT_W-1:0]             null_read;
+  logic      [      SLOT_W-1:0]             null_write;
+  logic                                     slots_consistent;
+  logic                                     shot_entries_match;
+  logic                                     null_entries_match;
+  logic      [  SHOT_CREDITS:0][WORK_W-1:0] records_before;
+
+  assign build_flight = eqr_stream.u_builder.beat_valid_q;
+  assign build_header = eqr_stream.u_builder.phase_q;
+  assign builder_done = eqr_stream.u_builder.tones_done_q;
+  assign builder_iq = eqr_stream.u_builder.iq_q;
+  assign builder_iq_end = eqr_stream.u_builder.iq_shot_end_q;
+  assign builder_beat_end = eqr_stream.u_builder.beat_shot_end_q;
+  assign shot_count = eqr_stream.u_builder.u_shot_queue.count_q;
+  assign shot_read = eqr_stream.u_builder.u_shot_queue.read_ptr_q;
+  assign shot_write = eqr_stream.u_builder.u_shot_queue.write_ptr_q;
+  assign null_count = eqr_stream.u_builder.u_null_queue.count_q;
+  assign null_read = eqr_stream.u_builder.u_null_queue.read_ptr_q;
+  assign null_write = eqr_stream.u_builder.u_null_queue.write_ptr_q;
+
+  // Place the builder one record ahead of the output while a record is in flight
+  assign flight_tone = build_header ? order_tone : order_tone_q;
+  assign flight_last = (order_left & ~(MAX_TONES'(1) << flight_tone)) == '0;
+  assign build_offset = build_flight && flight_last;
+  assign build_slot = order_head_q + SLOT_W'(build_offset);
+  assign build_count = order_count_q - (SLOT_W + 1)'(build_offset);
+
+  always_comb begin
+    if (!build_flight) begin
+      build_done = order_done_q;
+    end else if (flight_last) begin
+      build_done = '0;
+    end else begin
+      build_done = order_done_q | (MAX_TONES'(1) << flight_tone);
+    end
+  end
+
+  // Check the noted shots and count the records ahead of each
+  always_comb begin
+    logic [   SLOT_W-1:0] slot;
+    logic [MAX_TONES-1:0] left;
+    logic [   WORK_W-1:0] records;
+    logic                 open_before;
+    slots_consistent  = 1'b1;
+    open_before       = 1'b0;
+    records           = '0;
+    records_before[0] = '0;
+    for (int i = 0; i < SHOT_CREDITS; i++) begin
+      slot = order_head_q + SLOT_W'(i);
+      if ((SLOT_W + 1)'(i) < order_count_q) begin
+        if ((slot_armed_q[slot].tones == '0) || ((slot_armed_q[slot].tones & ~TONES_BUILT) != '0)
+            || ((slot_result_q[slot] & ~slot_armed_q[slot].tones) != '0)
+            || (slot_null_q[slot] && (slot_result_q[slot] != '0))
+            || (slot_armed_q[slot].shot != order_head.shot + SHOT_W'(i))
+            || (open_before && (slot_result_q[slot] != '0))) begin
+          slots_consistent = 1'b0;
+        end
+        open_before = open_before
+            || !(slot_null_q[slot] || (slot_result_q[slot] == slot_armed_q[slot].tones));
+      end
+      slot = build_slot + SLOT_W'(i);
+      left = ((SLOT_W + 1)'(i) < build_count)
+          ? (slot_armed_q[slot].tones & ~((i == 0) ? build_done : '0)) : '0;
+      records = records + WORK_W'($countones(left));
+      records_before[i+1] = records;
+    end
+  end
+
+  // Expected shot and null queues from the builder position
+  always_comb begin
+    logic         [SHOT_CREDITS-1:0] pending;
+    logic         [      SLOT_W-1:0] slot;
+    queued_null_t                    entry;
+    shot_entries_match = 1'b1;
+    for (int i = 0; i < SHOT_CREDITS; i++) begin
+      slot = build_slot + SLOT_W'(i);
+      if ((SHOT_COUNT_W'(i) < shot_count)
+          && (eqr_stream.u_builder.u_shot_queue.entry_q[SLOT_W'(shot_read + SLOT_W'(i))]
+          != {slot_armed_q[slot].shot, slot_armed_q[slot].tones})) begin
+        shot_entries_match = 1'b0;
+      end
+      pending[i] = ((SLOT_W + 1)'(i) < build_count) && slot_null_q[slot];
+    end
+    null_entries_match = 1'b1;
+    for (int j = 0; j < SHOT_CREDITS; j++) begin
+      entry = eqr_stream.u_builder.u_null_queue.entry_q[SLOT_W'(null_read+SLOT_W'(j))];
+      slot  = build_slot + lowest_slot(pending);
+      if (((pending != '0) != (SHOT_COUNT_W'(j) < null_count)) || ((pending != '0)
+          && (entry != {slot_armed_q[slot].shot, slot_armed_q[slot].tones, slot_cause_q[slot]}))) begin
+        null_entries_match = 1'b0;
+      end
+      pending = pending & (pending - 1'b1);
+    end
+  end
+
+  helper_reference :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (outstanding_q == OUTSTANDING_W'(order_count_q) + OUTSTANDING_W'(order_shot_end_q))
+      && (32'(order_count_q) <= SHOT_CREDITS));
+
+  helper_slots :
+  assert property (@(posedge clk) disable iff (!checking_q) slots_consistent);
+
+  helper_order :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (build_flight == (build_header || order_iq_q)) && !(build_header && order_iq_q)
+      && (!build_flight || (order_count_q != '0))
+      && ((order_count_q == '0) ? (order_done_q == '0) : (order_left != '0))
+      && (builder_done == build_done)
+      && ((build_count == '0) ? (build_done == '0)
+        : (((build_done & ~slot_armed_q[build_slot].tones) == '0) && (slot_null_q[build_slot]
+          || ((build_done & ~slot_result_q[build_slot]) == '0)))));
+
+  helper_flight :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (!order_iq_q || ((order_tone_q == order_tone) && (builder_beat_end == order_last)))
+      && (!build_header || ((builder_iq_end == flight_last)
+        && (builder_iq == (order_null ? '0 : slot_value_q[order_head_q][order_tone].iq)))));
+
+  helper_stall :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (order_stall_q == '0) || ((order_stall_q == 3'd1) && build_header));
+
+  helper_shot_queue :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (shot_count == SHOT_COUNT_W'(build_count)) && (SLOT_W'(shot_write - shot_read) == SLOT_W'(shot_count))
+      && shot_entries_match);
+
+  helper_null_queue :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (32'(null_count) <= SHOT_CREDITS) && (SLOT_W'(null_write - null_read) == SLOT_W'(null_count))
+      && null_entries_match);
+
+  // Result queues, with the work ahead of each queued result against its arrival spacing
+  for (genvar t = 0; t < NUM_TONES; t++) begin : gen_result_queue
+    logic [    RESULT_COUNT_W-1:0]             result_count;
+    logic [      RESULT_PTR_W-1:0]             result_read;
+    logic [      RESULT_PTR_W-1:0]             result_write;
+    logic [RESULT_QUEUE_DEPTH-1:0][WORK_W-1:0] result_work;
+    logic                                      result_entries_match;
+    logic [             AGE_W-1:0]             age_last_q;
+    logic [             AGE_W-1:0]             age_prev_q;
+
+    assign result_count = eqr_stream.u_builder.gen_tone[t].gen_built.u_result_queue.count_q;
+    assign result_read  = eqr_stream.u_builder.gen_tone[t].gen_built.u_result_queue.read_ptr_q;
+    assign result_write = eqr_stream.u_builder.gen_tone[t].gen_built.u_result_queue.write_ptr_q;
+
+    // Note the ages of the last two results
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_last_q <= '1;
+        age_prev_q <= '1;
+      end else if (result[t].valid) begin
+        age_last_q <= '0;
+        age_prev_q <= (age_last_q == '1) ? '1 : age_last_q + 1'b1;
+      end else begin
+        age_last_q <= (age_last_q == '1) ? '1 : age_last_q + 1'b1;
+        age_prev_q <= (age_prev_q == '1) ? '1 : age_prev_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      logic           [SHOT_CREDITS-1:0] pending;
+      logic           [      SLOT_W-1:0] offset;
+      logic           [      SLOT_W-1:0] slot;
+      logic           [   MAX_TONES-1:0] below;
+      result_t                           value;
+      queued_result_t                    entry;
+      for (int i = 0; i < SHOT_CREDITS; i++) begin
+        pending[i] = ((SLOT_W + 1)'(i) < build_count)
+            && slot_result_q[build_slot + SLOT_W'(i)][t] && ((i != 0) || !build_done[t]);
+      end
+      result_entries_match = 1'b1;
+      for (int j = 0; j < RESULT_QUEUE_DEPTH; j++) begin
+        entry = eqr_stream.u_builder.gen_tone[t].gen_built.u_result_queue.entry_q[
+            RESULT_PTR_W'(result_read + RESULT_PTR_W'(j))];
+        offset = lowest_slot(pending);
+        slot = build_slot + offset;
+        value = slot_value_q[slot][t];
+        if (((pending != '0) != (RESULT_COUNT_W'(j) < result_count)) || ((pending != '0)
+            && (entry != {value.shot, value.state, value.confidence, value.flags, value.index,
+            value.iq}))) begin
+          result_entries_match = 1'b0;
+        end
+        below = slot_armed_q[slot].tones & ((MAX_TONES'(1) << t) - 1'b1)
+            & ~((offset == '0) ? build_done : '0);
+        result_work[j] = ((records_before[offset] + WORK_W'($countones(below))) << 1) +
+            WORK_W'(build_header);
+        pending = pending & (pending - 1'b1);
+      end
+      if (pending != '0) begin
+        result_entries_match = 1'b0;
+      end
+    end
+
+    helper_result_queue :
+    assert property (@(posedge clk) disable iff (!checking_q)
+      (RESULT_PTR_W'(result_write - result_read) == RESULT_PTR_W'(result_count))
+        && result_entries_match);
+
+    results_spaced :
+    assert property (@(posedge clk) disable iff (!checking_q)
+      result[t].valid |-> age_prev_q >= RESULT_SPACING);
+
+    helper_result_spacing :
+    assert property (@(posedge clk) disable iff (!checking_q)
+      ((result_count < 2) || (result_work[result_count-2] + WORK_W'(age_last_q) <= WORK_LIMIT))
+        && ((result_count < 3) || (result_work[0] + WORK_W'(age_prev_q) <= WORK_LIMIT)));
+
+    // The spacing bounds the queue only while the work bound is below the spacing, as in the
+    // two-tone build that the proof runs.
+    if (WORK_LIMIT < WORK_W'(RESULT_SPACING)) begin : gen_bounded
+      helper_result_count :
+      assert property (@(posedge clk) disable iff (!checking_q) result_count <= RESULT_COUNT_W'(3));
+    end
+  end
+
   // Record FIFO
   record_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!checking_q) fifo_write |-> (fifo_ram_count < FIFO_FULL));
