@@ -20,10 +20,6 @@ module eqr_stream_builder_formal
   localparam int STALL_W = 3;
   localparam logic [STALL_W-1:0] STALL_LIMIT = 3'd2;
 
-  // Start the shot ids one below the wrap, so that the base case and the cover runs cross from all
-  // ones to zero. The induction step starts from any shot id.
-  localparam logic [SHOT_W-1:0] FIRST_SHOT = '1;
-
   logic              fifo_valid;
   logic [AXIS_W-1:0] fifo_beat;
   logic              shot_done;
@@ -136,7 +132,6 @@ module eqr_stream_builder_formal
       assume ((seq_stream_armed_i.tag.tones & ~TONES_BUILT) == '0);
       assume (32'(outstanding_q) < SHOT_CREDITS);
       assume (!arm_started_q || (seq_stream_armed_i.tag.shot == arm_next));
-      assume (arm_started_q || (seq_stream_armed_i.tag.shot == FIRST_SHOT));
     end
   end
 
