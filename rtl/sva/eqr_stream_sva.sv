@@ -439,7 +439,7 @@ module eqr_stream_sva
   assert property (@(posedge clk) disable iff (!checking_q) 32'(order_stall_q) <= ORDER_STALL_LIMIT);
 
   // Tie the builder state to the record order model, as the induction invariants of the proof do.
-  // The builder state is read upwards by name because its queues sit in generate blocks.
+  // The builder state is read upwards by name, as its result queues sit in generate blocks.
   localparam int RESULT_QUEUE_DEPTH = 4;
   localparam int RESULT_PTR_W = $clog2(RESULT_QUEUE_DEPTH);
   localparam int RESULT_COUNT_W = $clog2(RESULT_QUEUE_DEPTH + 1);
