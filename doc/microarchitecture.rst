@@ -380,8 +380,17 @@ testbench then sends and receives frames whose CRCs it computes from the frame
 format in the Result link section of the interface specification, and checks
 sequence numbers, marks, arrival times and error counts.
 
+The sequencer testbench loads a program through the program-write port and
+reads it back, runs four shots with a WAIT on two tones and its BRANCH (taken,
+fall-through, flagged and timeout), then a WAIT on a peer, and ends with a LATE
+abort. Trigger cycles, sends, window descriptors and status come from the
+timing and branch rules of the interface specification. The unit list is
+``NETLIST_UNITS`` in ``dv/netlist/netlist.mk``, and the test fails when a unit
+that ``make pnr`` lays out has no netlist test.
+
 The top-level testbench then runs one scenario with the unit's netlist in place
-of its RTL (``link_exchange`` for the link, ``backpressure`` for the stream).
+of its RTL (``link_exchange`` for the link, ``backpressure`` for the stream,
+``feedback_latency`` for the sequencer).
 Verilator ignores specify blocks, and it does not give sequential UDPs the
 timing of nonblocking assignments, so the link netlist advanced a counter twice
 on one edge. ``dv/netlist/cell_models.py``
@@ -401,6 +410,9 @@ registers with nonblocking assignments.
    * - ``eqr_stream``
      - passed, 326 checks
      - ``backpressure`` passed
+   * - ``eqr_sequencer``
+     - passed, 6,781 checks
+     - ``feedback_latency`` passed
 
 The link netlist in this table comes from the layout run of the default build.
 That run had not synthesized the stream yet, so the stream netlist comes from
