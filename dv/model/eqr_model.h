@@ -166,6 +166,7 @@ struct window {
   int64_t n0;
   int64_t arm_tick;
   int64_t queue_ready;
+  int paced_by_sample;
   int64_t queue_left;
   int status;
   unsigned null_cause;

@@ -116,6 +116,9 @@ static void account_result(struct window *w, int tone, int64_t slot_tick) {
     eqr_event(slot_tick, ERR_GUARD, 1, IRQ_ERROR, 0);
 }
 
+/* Timestamp of the ADC cycle that carries the first sample */
+static int64_t first_adc_cycle(const struct window *w) { return w->n0 >> 2; }
+
 /* A null window leaves the window queue at the head, 3 cycles after its MEASURE at the earliest */
 static int64_t retire_tick(const struct window *w) {
   return w->arm_tick + 3 > eqr_m.tick + 1 ? w->arm_tick + 3 : eqr_m.tick + 1;
@@ -127,7 +130,8 @@ static void make_null(int index, unsigned cause) {
   if (eqr_m.open_window == index) eqr_m.open_window = -1;
   w->status = WIN_NULL;
   w->null_cause = cause;
-  w->queue_ready = cause == FLAG_COLLISION ? eqr_m.tick + (w->n0 / 4 + 1 - eqr_m.ts) : retire_tick(w);
+  w->paced_by_sample = cause == FLAG_COLLISION;
+  w->queue_ready = w->paced_by_sample ? eqr_m.tick + (first_adc_cycle(w) + 1 - eqr_m.ts) : retire_tick(w);
   w->null_waiting = 1;
   eqr_m.null_waiting++;
   for (int t = 0; t < NUM_TONES; t++) {
@@ -189,7 +193,10 @@ void eqr_window_discard(int index, unsigned cause) {
 void eqr_windows_timebase(void) {
   FOR_WINDOWS(index) {
     struct window *w = eqr_window_at(index);
-    if (w->queue_left < 0 && w->status == WIN_NULL) w->queue_ready = retire_tick(w);
+    if (w->queue_left < 0 && w->status == WIN_NULL) {
+      w->queue_ready = retire_tick(w);
+      w->paced_by_sample = 0;
+    }
     if (w->status == WIN_QUEUED) make_null(index, FLAG_TIMEBASE);
     if (w->status == WIN_OPEN) w->run_flags |= FLAG_TIMEBASE;
   }
@@ -206,17 +213,28 @@ int eqr_windows_queued(void) {
   return count;
 }
 
-/* Let the head of the window queue leave, one window per cycle */
+/* Let the head of the window queue leave, and with it the window behind when both first samples are in one
+   ADC cycle. Only such a pair leaves together, so any other window reaches the head a cycle later. */
 static void window_queue_tick(void) {
+  const struct window *leader = 0;
   FOR_WINDOWS(index) {
     struct window *w = eqr_window_at(index);
     if (w->queue_left >= 0) continue;
-    int64_t head_since = w->arm_tick + 1 > queue_last_left + 1 ? w->arm_tick + 1 : queue_last_left + 1;
-    if (eqr_m.tick >= head_since && eqr_m.tick >= w->queue_ready) {
-      w->queue_left = eqr_m.tick;
-      queue_last_left = eqr_m.tick;
+
+    /* Pair with the head that left in this cycle */
+    if (leader) {
+      if (leader->paced_by_sample && w->paced_by_sample && first_adc_cycle(w) == first_adc_cycle(leader) &&
+          eqr_m.tick >= w->queue_ready && eqr_m.tick > w->arm_tick)
+        w->queue_left = eqr_m.tick;
+      return;
     }
-    return;
+
+    /* Head leaves */
+    int64_t head_since = w->arm_tick + 1 > queue_last_left + 1 ? w->arm_tick + 1 : queue_last_left + 1;
+    if (eqr_m.tick < head_since || eqr_m.tick < w->queue_ready) return;
+    w->queue_left = eqr_m.tick;
+    queue_last_left = eqr_m.tick;
+    leader = w;
   }
 }
 
@@ -447,6 +465,7 @@ void eqr_adc_cycle(int adc_valid, const int *adc_i, const int *adc_q, int adc_ov
         w->status = WIN_OPEN;
         w->open_tick = eqr_m.tick;
         w->queue_ready = eqr_m.tick + 1;
+        w->paced_by_sample = 1;
         if (eqr_m.last_jump_tick >= 0 && eqr_m.tick - eqr_m.last_jump_tick <= 8)
           w->run_flags |= FLAG_TIMEBASE;
         eqr_m.open_window = index;
@@ -509,20 +528,17 @@ void eqr_windows_tick(void) {
     eqr_m.pending[i] = eqr_m.pending[--eqr_m.pending_count];
   }
 
-  /* Null windows follow the window ahead of them */
+  /* Write null results in the cycle after their window left the queue */
   if (eqr_m.null_waiting) {
-    int ahead_busy = 0;
     FOR_WINDOWS(index) {
       struct window *w = eqr_window_at(index);
-      if (w->null_waiting && !ahead_busy) {
-        for (int t = 0; t < NUM_TONES; t++)
-          if ((w->tones >> t) & 1) eqr_seq_slot_write(t, w->shot, STATE_NONE, w->null_cause, 0);
-        w->delivered = tone_count(w->tones);
-        w->null_tick = eqr_m.tick;
-        w->null_waiting = 0;
-        eqr_m.null_waiting--;
-      }
-      if (w->delivered < tone_count(w->tones)) ahead_busy = 1;
+      if (!w->null_waiting || w->queue_left < 0 || eqr_m.tick <= w->queue_left) continue;
+      for (int t = 0; t < NUM_TONES; t++)
+        if ((w->tones >> t) & 1) eqr_seq_slot_write(t, w->shot, STATE_NONE, w->null_cause, 0);
+      w->delivered = tone_count(w->tones);
+      w->null_tick = eqr_m.tick;
+      w->null_waiting = 0;
+      eqr_m.null_waiting--;
     }
   }
 
