@@ -734,6 +734,55 @@ static void test_trigger_queue(void) {
   check_abort(read_status(), EQR_ABORT_LATE, 17, "stalled TRIG for 1 cycle after the release");
 }
 
+/* Null result timing. With a delay of 2 cycles and 1 sample, offset 3 puts the first sample in lane 0 of
+   ADC cycle T + 3 and offset 0 in lane 1 of cycle T + 2. TREF is start + 13. */
+static uint64_t measure_at(int t, int offset, int reg, int length) {
+  return EQR_F_OP(EQR_OP_MEASURE) | EQR_F_CHANNEL(1) | EQR_F_WAVEFORM(5) | EQR_F_OFFSET(offset) |
+         EQR_F_REG(reg) | EQR_F_TONES(1) | EQR_F_LENGTH(length) | EQR_F_T(t);
+}
+
+struct null_case {
+  int first_t;
+  int first_offset;
+  int second_t;
+  int expect;
+  const char *title;
+};
+
+/* The COLLISION window starts in ADC cycle F = start + 13 + second_t + 2, leaves the queue in F + 1 and
+   its null result is in the slot in F + 2, where the WAIT completes, so the TRIG leaves in F + 5 */
+static const struct null_case null_cases[] = {
+    {40, 0, 60, 13 + 60 + 2 + 5, "COLLISION window behind a long window"},
+    {40, 3, 41, 13 + 41 + 2 + 5, "COLLISION window leaving together with the real window ahead"},
+};
+
+static void test_null_timing(void) {
+  printf("windows: null result in the slot the cycle after its window leaves\n");
+  for (int c = 0; c < (int)(sizeof(null_cases) / sizeof(null_cases[0])); c++) {
+    const struct null_case *nc = &null_cases[c];
+    start_from_reset();
+    load_calibration(0);
+    apb(1, EQR_DELAY, 2 | 1u << 8, NULL);
+    apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+    run(10);
+    uint64_t program[] = {
+        setref_now(10),
+        measure_at(nc->first_t, nc->first_offset, 0, 64),
+        measure_at(nc->second_t, 0, 1, 32),
+        EQR_F_OP(EQR_OP_WAIT) | EQR_F_REG(1) | EQR_F_TONES(1) | EQR_F_TIMEOUT_TARGET(5) | EQR_F_T(500),
+        trig_rtime(MARK_CHANNEL, 3),
+        op_word(EQR_OP_HALT),
+    };
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    int64_t start_ts = start_program(0);
+    run(300);
+    char text[160];
+    snprintf(text, sizeof(text), "%s: TRIG at RTIME + 3 at start + %d", nc->title, nc->expect);
+    check_value(trigger_on(MARK_CHANNEL) - start_ts, nc->expect, text);
+    check_value(read_status() & 3, EQR_STATE_HALTED, "program halted");
+  }
+}
+
 /* Four windows 40 cycles apart from TREF + 100, a WAITUNTIL and the fifth MEASURE */
 static void test_window_queue(void) {
   printf("sequencer: window queue entry release\n");
@@ -1236,6 +1285,7 @@ int main(void) {
   test_wait_timing();
   test_trigger_queue();
   test_window_queue();
+  test_null_timing();
   test_timebase_pc();
   test_timebase_wait();
   test_timebase_at_start();
