@@ -132,15 +132,18 @@ on record order, counters or program outcome.
      - The same windows paced so that the queue never fills, and a last
        MEASURE held only by eight armed shots whose records are not all in
    * - ``null_result_cycle``
-     - A WAIT on a COLLISION window behind a long window, and on a COLLISION
-       window that starts in the ADC cycle of the real window ahead of it.
-       Each null result is in the slots in the second cycle after its first
-       ADC cycle, which a TRIG at RTIME + 3 shows
+     - A WAIT on a COLLISION window behind a long window. Its null result is
+       in the slots in the second cycle after the window's first ADC cycle,
+       which a TRIG at RTIME + 3 shows
+   * - ``null_pair_cycle``
+     - The same WAIT on a COLLISION window that starts in the ADC cycle of the
+       real window ahead of it, so that both leave the window queue together
    * - ``collision_pair``
      - A COLLISION window and the real window behind it start in the ADC cycle
        in which a long window ends and leave a full window queue together. The
        stalled MEASURE behind them executes 2 cycles after that ADC cycle, and
-       a WAIT on the COLLISION shot finds its null result
+       a WAIT on the COLLISION window that starts one cycle later completes in
+       the next cycle, which a SETREF on ``now`` and a TRIG show
 
 Coverage
 --------

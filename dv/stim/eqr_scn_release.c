@@ -1064,10 +1064,8 @@ static void finish_collision_run(void) {
 #define NULL_SHORT 32
 #define NULL_LEAD 40
 #define NULL_BEHIND 20
-#define NULL_SECOND_RUN 200
 #define NULL_TIMEOUT 1000
-#define NULL_MARK_LONE 0x21
-#define NULL_MARK_PAIR 0x22
+#define NULL_MARK 0x21
 #define RTIME_OFFSET 3
 
 static int64_t readout_trigger(int which) {
@@ -1092,71 +1090,80 @@ static void check_marker(int waveform, int64_t expected, const char *what) {
          waveform, (long long)seen_ts, (long long)expected, count);
 }
 
-static void build_null_result_cycle(void) {
+/* One WAIT on a COLLISION window. Alone, it collides with a long window ahead. Paired, it starts in lane 1
+   of the ADC cycle whose lane 0 starts the real window ahead of it. */
+static int null_paired;
+
+static void build_null_run(int paired) {
   int tones = EQR_NUM_TONES;
   int mask = all_tones(tones);
   struct profile shape = {tones, NULL_LONG, 0, 0, 1, 0};
   default_stim(tones, NULL_LONG);
   configure(&shape);
 
-  /* A WAIT on a window that collides with a long one, then on the second window of a pair that starts in
-     one ADC cycle, a real window in lane 0 and a colliding one in lane 1 */
-  uint64_t program[16];
+  uint64_t program[12];
   int pc = 0;
   program[pc++] = ins_setref(BASE_NOW, NULL_LEAD);
-  program[pc++] = ins_measure(BASE_TREF, 0, 0, 2, mask, NULL_LONG);
-  program[pc++] = ins_measure(BASE_TREF, NULL_BEHIND, 0, 1, mask, NULL_SHORT);
-  int first_wait = pc++;
-  program[pc++] = ins_trig(BASE_RTIME, RTIME_OFFSET, MARKER_CHANNEL, NULL_MARK_LONE, 0);
-  program[pc++] = ins_setref(BASE_TREF, NULL_SECOND_RUN);
-  program[pc++] = ins_measure(BASE_TREF, 0, 3, 2, mask, NULL_SHORT);
-  program[pc++] = ins_measure(BASE_TREF, 1, 0, 1, mask, NULL_SHORT);
-  int second_wait = pc++;
-  program[pc++] = ins_trig(BASE_RTIME, RTIME_OFFSET, MARKER_CHANNEL, NULL_MARK_PAIR, 0);
+  if (paired) {
+    program[pc++] = ins_measure(BASE_TREF, 0, 3, 2, mask, NULL_SHORT);
+    program[pc++] = ins_measure(BASE_TREF, 1, 0, 1, mask, NULL_SHORT);
+  } else {
+    program[pc++] = ins_measure(BASE_TREF, 0, 0, 2, mask, NULL_LONG);
+    program[pc++] = ins_measure(BASE_TREF, NULL_BEHIND, 0, 1, mask, NULL_SHORT);
+  }
+  int wait_at = pc++;
+  program[pc++] = ins_trig(BASE_RTIME, RTIME_OFFSET, MARKER_CHANNEL, NULL_MARK, 0);
   program[pc++] = ins_halt();
   int fail = pc;
   program[pc++] = ins_irq(FAIL_CODE);
   program[pc++] = ins_halt();
-  program[first_wait] = ins_wait(1, mask, NULL_TIMEOUT, fail);
-  program[second_wait] = ins_wait(1, mask, NULL_TIMEOUT, fail);
+  program[wait_at] = ins_wait(1, mask, NULL_TIMEOUT, fail);
   load_program(program, pc);
   write_reg(EQR_START_PC, 0);
 
-  note("WAIT on a COLLISION window behind a long one, and on one paired with a real window");
+  note(paired ? "WAIT on a COLLISION window that starts in the ADC cycle of the real window ahead of it"
+              : "WAIT on a COLLISION window behind a long window");
   sink(100);
   run_to_halt(20000, EQR_STATE_HALTED);
   drain(20000);
   expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
-  expect_counter(EQR_ERR_COLLISION, 2);
+  expect_counter(EQR_ERR_COLLISION, 1);
+  null_paired = paired;
   scenario_tones = tones;
   scenario_mask = mask;
-  expected_records = 4 * tones;
+  expected_records = 2 * tones;
 }
 
-/* The null result is in the slots 2 cycles after the first ADC cycle + 1, the cycle the window leaves,
-   and a WAIT that started long before completes there, so RTIME is that cycle */
-static void finish_null_result_cycle(void) {
+static void build_null_result_cycle(void) { build_null_run(0); }
+static void build_null_pair_cycle(void) { build_null_run(1); }
+
+/* The COLLISION window leaves the queue in the cycle after its first ADC cycle and its null result is in
+   the slots one cycle later. The WAIT started long before, so it completes there and RTIME is that cycle. */
+static void finish_null_run(void) {
   check_record_stream(scenario_mask, 0);
   int64_t first = readout_trigger(0);
   checkf(first >= 0, "readout trigger of the first shot seen");
-  int64_t lone = first_adc_cycle(first + NULL_BEHIND, 0) + 2;
-  check_marker(NULL_MARK_LONE, lone + RTIME_OFFSET, "WAIT on the COLLISION shot behind a long window");
-  int64_t pair = first_adc_cycle(first + NULL_SECOND_RUN + 1, 0) + 2;
-  checkf(first_adc_cycle(first + NULL_SECOND_RUN, 3) == first_adc_cycle(first + NULL_SECOND_RUN + 1, 0),
-         "both windows of the pair start in one ADC cycle");
-  check_marker(NULL_MARK_PAIR, pair + RTIME_OFFSET, "WAIT on the COLLISION shot paired with a real window");
+  int64_t start;
+  if (null_paired) {
+    start = first_adc_cycle(first + 1, 0);
+    checkf(first_adc_cycle(first, 3) == start, "both windows of the pair start in one ADC cycle");
+  } else {
+    start = first_adc_cycle(first + NULL_BEHIND, 0);
+  }
+  check_marker(NULL_MARK, start + 2 + RTIME_OFFSET,
+               null_paired ? "WAIT on the COLLISION shot paired with a real window"
+                           : "WAIT on the COLLISION shot behind a long window");
 }
 
 /* A long window ends in lane 0 of ADC cycle F. The window after it starts in that lane and collides, and
-   the next starts in lane 1 and opens, so both leave the window queue in F + 1. Two later colliding
-   windows keep the queue full, and the MEASURE behind them executes in F + 2. */
+   the next starts in lane 1 and opens, so both leave the window queue in F + 1. A colliding window that
+   starts in F + 1 and one more keep the queue full, so the MEASURE behind them executes in F + 2. The
+   window of F + 1 reaches the head in F + 2 and leaves there only if the pair left together. */
 #define PAIR_LONG 64
 #define PAIR_SHORT 32
-#define PAIR_FILL_FIRST 80
-#define PAIR_FILL_SECOND 90
+#define PAIR_FILL 90
 #define PAIR_LATE 200
-#define PAIR_MARK_STALL 0x31
-#define PAIR_MARK_WAIT 0x32
+#define PAIR_MARK 0x31
 #define PAIR_NOW_OFFSET 4
 
 static void build_collision_pair(void) {
@@ -1170,14 +1177,14 @@ static void build_collision_pair(void) {
   int pc = 0;
   program[pc++] = ins_setref(BASE_NOW, NULL_LEAD);
   program[pc++] = ins_measure(BASE_TREF, 0, 0, 2, mask, PAIR_LONG);
-  program[pc++] = ins_measure(BASE_TREF, PAIR_LONG - 1, 3, 1, mask, PAIR_SHORT);
+  program[pc++] = ins_measure(BASE_TREF, PAIR_LONG - 1, 3, 2, mask, PAIR_SHORT);
   program[pc++] = ins_measure(BASE_TREF, PAIR_LONG, 0, 2, mask, PAIR_SHORT);
-  program[pc++] = ins_measure(BASE_TREF, PAIR_FILL_FIRST, 0, 2, mask, PAIR_SHORT);
-  program[pc++] = ins_measure(BASE_TREF, PAIR_FILL_SECOND, 0, 2, mask, PAIR_SHORT);
+  program[pc++] = ins_measure(BASE_TREF, PAIR_LONG + 1, 0, 1, mask, PAIR_SHORT);
+  program[pc++] = ins_measure(BASE_TREF, PAIR_FILL, 0, 2, mask, PAIR_SHORT);
   program[pc++] = ins_measure(BASE_TREF, PAIR_LATE, 0, 2, mask, PAIR_SHORT);
-  program[pc++] = ins_trig(BASE_NOW, PAIR_NOW_OFFSET, MARKER_CHANNEL, PAIR_MARK_STALL, 0);
   int wait_at = pc++;
-  program[pc++] = ins_trig(BASE_RTIME, RTIME_OFFSET, MARKER_CHANNEL, PAIR_MARK_WAIT, 0);
+  program[pc++] = ins_setref(BASE_NOW, PAIR_NOW_OFFSET);
+  program[pc++] = ins_trig(BASE_TREF, 0, MARKER_CHANNEL, PAIR_MARK, 0);
   program[pc++] = ins_halt();
   int fail = pc;
   program[pc++] = ins_irq(FAIL_CODE);
@@ -1197,17 +1204,17 @@ static void build_collision_pair(void) {
   expected_records = 6 * tones;
 }
 
-/* The stalled MEASURE executes in F + 2 and the TRIG after it in F + 3. The WAIT starts in F + 4, finds the
-   null result there since F + 2 and completes at once, so RTIME is its start + 4. */
+/* The stalled MEASURE executes in F + 2 and the WAIT on the window of F + 1 starts in F + 3, where that
+   window's null result arrives, so the SETREF after it executes in F + 4 */
 static void finish_collision_pair(void) {
   check_record_stream(scenario_mask, 0);
   int64_t first = readout_trigger(0);
   checkf(first >= 0, "readout trigger of the first shot seen");
   int64_t pair = first_adc_cycle(first + PAIR_LONG - 1, 3);
-  checkf(pair == first_adc_cycle(first + PAIR_LONG, 0) && pair == first_adc_cycle(first, 0) + PAIR_LONG,
-         "the pair starts in one ADC cycle, the one in which the long window ends");
-  check_marker(PAIR_MARK_STALL, pair + 3 + PAIR_NOW_OFFSET, "TRIG after the MEASURE stalled by the full queue");
-  check_marker(PAIR_MARK_WAIT, pair + 4 + 4 + RTIME_OFFSET, "WAIT on the COLLISION shot of the pair");
+  checkf(pair == first_adc_cycle(first + PAIR_LONG, 0) && pair == first_adc_cycle(first, 0) + PAIR_LONG &&
+             first_adc_cycle(first + PAIR_LONG + 1, 0) == pair + 1,
+         "the pair starts in the ADC cycle in which the long window ends, the next window one cycle later");
+  check_marker(PAIR_MARK, pair + 4 + PAIR_NOW_OFFSET, "WAIT after the MEASURE stalled by the full queue");
 }
 
 const struct scenario eqr_release_scenarios[] = {
@@ -1222,7 +1229,8 @@ const struct scenario eqr_release_scenarios[] = {
     {"rx_full_pop", build_rx_full_pop, finish_rx_full_pop},
     {"collision_queue", build_collision_queue, finish_collision_run},
     {"armed_limit", build_armed_limit, finish_collision_run},
-    {"null_result_cycle", build_null_result_cycle, finish_null_result_cycle},
+    {"null_result_cycle", build_null_result_cycle, finish_null_run},
+    {"null_pair_cycle", build_null_pair_cycle, finish_null_run},
     {"collision_pair", build_collision_pair, finish_collision_pair},
 };
 
