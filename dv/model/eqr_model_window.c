@@ -214,7 +214,7 @@ int eqr_windows_queued(void) {
 }
 
 /* Let the head of the window queue leave, and with it the window behind when both first samples are in one
-   ADC cycle. Only such a pair leaves together, so any other window reaches the head a cycle later. */
+   ADC cycle. Any other window behind reaches the head in the next cycle. */
 static void window_queue_tick(void) {
   const struct window *leader = 0;
   FOR_WINDOWS(index) {
