@@ -8,6 +8,15 @@ TB_JOBS ?= 0
 SCENARIO ?=
 EXCLUDE ?=
 
+# Scenarios that fail for a reason given in the README's known issues. A whole-suite run leaves
+# them out, then runs them and prints their result without failing.
+TB_KNOWN_FAILING ?=
+
+tb_comma := ,
+tb_space := $(subst ,, )
+tb_list = $(subst $(tb_space),$(tb_comma),$(strip $(subst $(tb_comma),$(tb_space),$(1))))
+TB_EXCLUDE = $(call tb_list,$(EXCLUDE) $(if $(SCENARIO),,$(TB_KNOWN_FAILING)))
+
 TB_DIR := build/tb/t$(NUM_TONES)_w$(MAX_WINDOW)_p$(NUM_PEERS)
 TB_BIN := $(TB_DIR)/Veqr_tb
 TB_LIB := $(TB_DIR)/libeqr_dv.a
@@ -77,7 +86,16 @@ $(TB_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_SV) $(TB_LIB)
 
 tb-test: $(TB_BIN)
 	$(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED) \
-		$(if $(SCENARIO),+scenario=$(SCENARIO)) $(if $(EXCLUDE),+exclude=$(EXCLUDE))
+		$(if $(SCENARIO),+scenario=$(SCENARIO)) $(if $(TB_EXCLUDE),+exclude=$(TB_EXCLUDE))
+	@if [ -z "$(SCENARIO)" ] && [ -n "$(strip $(TB_KNOWN_FAILING))" ]; then \
+	  echo "tb-test: running the known failing scenarios $(call tb_list,$(TB_KNOWN_FAILING))"; \
+	  if $(TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED) \
+	      +scenario=$(call tb_list,$(TB_KNOWN_FAILING)); then \
+	    echo "tb-test: the known failing scenarios passed, take them off the list"; \
+	  else \
+	    echo "tb-test: known failing scenarios failed as listed in the README"; \
+	  fi; \
+	fi
 
 # Build and run the ends in parallel, each line tagged with its build
 tb-test-ends:

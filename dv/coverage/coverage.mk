@@ -68,7 +68,7 @@ coverage-report:
 	  echo "coverage: merging $$(echo $$files | wc -w) data files"; \
 	  verilator_coverage --write $(COV_DIR)/coverage.dat $$files
 	@python3 dv/coverage/report.py --data $(COV_DIR)/coverage.dat --filelist rtl/eqr.f \
-	  --exclusions dv/coverage/exclusions.txt --runs $(COV_RUN) --scenarios $(COV_SCENARIOS) --limit 90 \
+	  --exclusions dv/coverage/exclusions.txt --runs $(COV_RUN) --scenarios $(COV_SCENARIOS) --known-failing $(TB_KNOWN_FAILING) --limit 90 \
 	  --detail $(COV_DIR)/uncovered.txt
 
 # Keep going past a failed scenario so that the report lists every one that gave no data

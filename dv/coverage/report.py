@@ -114,13 +114,15 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def check_runs(runs, scenarios):
+def check_runs(runs, scenarios, known_failing):
     errors = []
     for name in scenarios + ["rest"]:
         status = pathlib.Path(runs, f"{name}.status")
         data = pathlib.Path(runs, f"{name}.dat")
         if not status.exists():
             errors.append(f"scenario {name} did not run")
+        elif status.read_text().strip() != "0" and name in known_failing:
+            print(f"coverage: scenario {name} failed as listed in the README's known issues")
         elif status.read_text().strip() != "0":
             errors.append(f"scenario {name} failed, see {runs}/{name}.log")
         elif name != "rest" and (not data.exists() or data.stat().st_size == 0):
@@ -135,6 +137,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--runs")
     parser.add_argument("--scenarios", nargs="*", default=[])
+    parser.add_argument("--known-failing", nargs="*", default=[])
     parser.add_argument("--limit", type=float, default=90.0)
     parser.add_argument("--detail", help="file for the uncovered lines and branches")
     args = parser.parse_args()
@@ -142,7 +145,7 @@ def main():
 
     # Read the inputs
     if args.runs:
-        errors += check_runs(args.runs, args.scenarios)
+        errors += check_runs(args.runs, args.scenarios, args.known_failing)
     rtl_files = [file for file in read_filelist(args.filelist) if not file.startswith("rtl/sva/")]
     try:
         points = read_points(args.data)
