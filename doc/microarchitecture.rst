@@ -137,12 +137,14 @@ Records and credits
 -------------------
 
 The record builder keeps three queues: the armed shots (8 entries), the null
-windows (8 entries) and the results of each tone (4 entries). For the shot at
+windows (8 entries) and the results of each tone (8 entries). For the shot at
 the head it takes each enabled tone in ascending order, from the null queue
 when the shot was retired as null and from the tone's result queue otherwise,
 and writes two beats into the record FIFO. The sequencer holds 128 record
-credits and 8 shot credits, and MEASURE stalls while either is short, so the
-FIFO and the queues never overflow. The bound checkers assert this.
+credits and 8 shot credits, and MEASURE stalls while either is short. A shot
+holds its credit until its records are in the FIFO, so every queue entry
+belongs to one of at most 8 armed shots, and no queue of 8 entries can
+overflow. The bound checkers assert this.
 
 The record FIFO and the capture buffer each read their RAM into a three-entry
 prefetch buffer (``eqr_stream_prefetch``). A read is issued only while the

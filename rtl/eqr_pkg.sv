@@ -80,6 +80,10 @@ package eqr_pkg;
   parameter int RECORD_CREDITS = RECFIFO_DEPTH / 2;
   parameter int SHOT_CREDITS = 8;
 
+  // A tone's result leaves its queue before its shot leaves the armed count, so a queue as deep as
+  // the shot credits can never overflow.
+  parameter int RESULT_QUEUE_DEPTH = SHOT_CREDITS;
+
   // Result link
   parameter int FRAME_W = 16;
   parameter int LINKSEQ_W = 4;

@@ -15,7 +15,6 @@ module eqr_stream_builder
     output logic              stream_seq_shot_done_o
 );
 
-  localparam int RESULT_QUEUE_DEPTH = 4;
   localparam int DECISION_W = 9;
   localparam logic [MAX_TONES-1:0] TONES_BUILT = MAX_TONES'((1 << NUM_TONES) - 1);
 
