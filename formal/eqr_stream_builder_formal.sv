@@ -14,8 +14,6 @@ module eqr_stream_builder_formal
 );
 
   localparam int SLOT_W = $clog2(SHOT_CREDITS);
-  localparam int AGE_W = 6;
-  localparam logic [AGE_W-1:0] RESULT_SPACING = AGE_W'(MIN_LENGTH);
   localparam logic [MAX_TONES-1:0] TONES_BUILT = MAX_TONES'((1 << NUM_TONES) - 1);
   localparam int STALL_W = 3;
   localparam logic [STALL_W-1:0] STALL_LIMIT = 3'd2;
@@ -94,9 +92,6 @@ module eqr_stream_builder_formal
   logic        [SHOT_CREDITS-1:0]                slot_null_q;
   null_cause_t [SHOT_CREDITS-1:0]                slot_cause_q;
 
-  logic        [   MAX_TONES-1:0][    AGE_W-1:0] age_last_q;
-  logic        [   MAX_TONES-1:0][    AGE_W-1:0] age_prev_q;
-
   // Classify this cycle's events
   logic        [      SHOT_W-1:0]                arm_next;
   logic        [      SHOT_W-1:0]                resolve_shot;
@@ -149,7 +144,7 @@ module eqr_stream_builder_formal
     end
   end
 
-  // Results come for the oldest unresolved shot, at most two per tone in any window length
+  // Results come for the oldest unresolved shot, at most one per tone and shot
   always_comb begin
     for (int t = 0; t < MAX_TONES; t++) begin
       if (rst_n && result_valid[t]) begin
@@ -158,7 +153,6 @@ module eqr_stream_builder_formal
         assume (slot_tones_q[resolve_slot][t] && !slot_delivered_q[resolve_slot][t]);
         assume (disc_stream_result_s12_i[t].shot == resolve_shot);
         assume (disc_stream_result_s12_i[t].iq.re == result_mark(resolve_shot, TONE_W'(t)));
-        assume (age_prev_q[t] >= RESULT_SPACING);
       end
     end
   end
@@ -176,8 +170,6 @@ module eqr_stream_builder_formal
       slot_delivered_q  <= '0;
       slot_null_q       <= '0;
       slot_cause_q      <= '0;
-      age_last_q        <= '1;
-      age_prev_q        <= '1;
     end else begin
       outstanding_q <= outstanding_q + (SLOT_W + 1)'(seq_stream_armed_i.valid)
           - (SLOT_W + 1)'(shot_done);
@@ -206,16 +198,6 @@ module eqr_stream_builder_formal
 
       if (resolve_armed) begin
         slot_delivered_q[resolve_slot] <= delivered_next;
-      end
-
-      for (int t = 0; t < MAX_TONES; t++) begin
-        if (result_valid[t]) begin
-          age_last_q[t] <= '0;
-          age_prev_q[t] <= (age_last_q[t] == '1) ? '1 : age_last_q[t] + 1'b1;
-        end else begin
-          age_last_q[t] <= (age_last_q[t] == '1) ? '1 : age_last_q[t] + 1'b1;
-          age_prev_q[t] <= (age_prev_q[t] == '1) ? '1 : age_prev_q[t] + 1'b1;
-        end
       end
     end
   end
@@ -295,8 +277,7 @@ module eqr_stream_builder_formal
   localparam int GROUP_SHOTS = 3;
   localparam int GROUP_NULLS = 4;
   localparam int GROUP_RESULTS = 5;
-  localparam int GROUP_SPACING = 6;
-  localparam int GROUPS = 6;
+  localparam int GROUPS = 5;
 
   logic [GROUPS:1] group_ok;
   logic [GROUPS:1] group_held_q;
@@ -357,15 +338,8 @@ module eqr_stream_builder_formal
 
   // Tie the builder state to the reference, so that induction closes
   localparam int SHOT_COUNT_W = $clog2(SHOT_CREDITS + 1);
-  localparam int RESULT_QUEUE_DEPTH = 4;
   localparam int RESULT_PTR_W = $clog2(RESULT_QUEUE_DEPTH);
   localparam int RESULT_COUNT_W = $clog2(RESULT_QUEUE_DEPTH + 1);
-  localparam int WORK_W = 8;
-
-  // A queued result must leave before the third later arrival is allowed, RESULT_SPACING cycles
-  // after the one before it. The bound is the work ahead of a result at the arrival of the next
-  // one: seven resolved shots of all tones, less one record, at two cycles a record.
-  localparam logic [WORK_W-1:0] WORK_LIMIT = WORK_W'(2 * (NUM_TONES * (SHOT_CREDITS - 1) - 1) + 1);
 
   typedef struct packed {
     logic [SHOT_W-1:0]    shot;
@@ -454,26 +428,6 @@ module eqr_stream_builder_formal
           nulls_ordered = 1'b0;
         end
       end
-    end
-  end
-
-  // Records ahead of each shot from the builder position
-  logic [SHOT_CREDITS:0][WORK_W-1:0] records_before;
-
-  always_comb begin
-    logic [SLOT_W-1:0]    slot;
-    logic [MAX_TONES-1:0] left;
-    logic [WORK_W-1:0]    records;
-    records = '0;
-    records_before[0] = '0;
-    for (int i = 0; i < SHOT_CREDITS; i++) begin
-      slot = SLOT_W'(build_slot + SLOT_W'(i));
-      left = slot_tones_q[slot] & ~((i == 0) ? build_done : '0);
-      if ((SLOT_W + 1)'(i) >= build_count) begin
-        left = '0;
-      end
-      records = records + WORK_W'($countones(left));
-      records_before[i+1] = records;
     end
   end
 
@@ -592,23 +546,36 @@ module eqr_stream_builder_formal
     end
   end
 
-  // Result queue of each tone holds its delivered results from the builder position on
+  // Result queue of each tone holds its delivered results from the builder position on. Its
+  // occupancy is bounded by the armed shots of the tone not yet built past it, which the shot
+  // credits hold to SHOT_CREDITS, the queue depth.
   logic [NUM_TONES-1:0] result_queue_held;
-  logic [NUM_TONES-1:0] result_spacing_held;
+  logic [NUM_TONES-1:0] result_count_held;
+  logic [NUM_TONES-1:0] result_no_overflow;
 
   for (genvar t = 0; t < NUM_TONES; t++) begin : gen_result_check
-    logic [    RESULT_COUNT_W-1:0]             result_count;
-    logic [RESULT_QUEUE_DEPTH-1:0][WORK_W-1:0] result_work;
-    logic                                      result_entries_match;
+    logic [RESULT_COUNT_W-1:0] result_count;
+    logic [  SHOT_COUNT_W-1:0] tone_shots;
+    logic                      result_entries_match;
 
     assign result_count = u_builder.gen_tone[t].gen_built.u_result_queue.count_q;
+
+    // Count the armed shots that still owe a record of this tone
+    always_comb begin
+      tone_shots = '0;
+      for (int i = 0; i < SHOT_CREDITS; i++) begin
+        if (((SLOT_W + 1)'(i) < build_count) && slot_tones_q[SLOT_W'(build_slot + SLOT_W'(i))][t]
+            && ((i != 0) || !build_done[t])) begin
+          tone_shots = tone_shots + 1'b1;
+        end
+      end
+    end
 
     always_comb begin
       logic           [SHOT_CREDITS-1:0] pending;
       logic           [RESULT_PTR_W-1:0] index;
       logic           [      SLOT_W-1:0] offset;
       logic           [      SHOT_W-1:0] shot;
-      logic           [   MAX_TONES-1:0] below;
       logic           [       OUT_W-1:0] mark;
       queued_result_t                    entry;
       for (int i = 0; i < SHOT_CREDITS; i++) begin
@@ -617,7 +584,6 @@ module eqr_stream_builder_formal
             && ((i != 0) || !build_done[t]);
       end
       result_entries_match = 1'b1;
-      result_work = '0;
       for (int j = 0; j < RESULT_QUEUE_DEPTH; j++) begin
         index = RESULT_PTR_W'(u_builder.gen_tone[t].gen_built.u_result_queue.read_ptr_q
             + RESULT_PTR_W'(j));
@@ -631,10 +597,6 @@ module eqr_stream_builder_formal
         if ((pending != '0) && ((entry.shot != shot) || (entry.iq.re != mark))) begin
           result_entries_match = 1'b0;
         end
-        below = slot_tones_q[shot[SLOT_W-1:0]] & ((MAX_TONES'(1) << t) - 1'b1)
-            & ~((offset == '0) ? build_done : '0);
-        result_work[j] = ((records_before[offset] + WORK_W'($countones(below))) << 1) +
-            WORK_W'(flight_header);
         pending = pending & (pending - 1'b1);
       end
       if (pending != '0) begin
@@ -642,26 +604,24 @@ module eqr_stream_builder_formal
       end
     end
 
-    assign result_queue_held[t] = (result_count <= RESULT_COUNT_W'(3))
-        && (RESULT_PTR_W'(u_builder.gen_tone[t].gen_built.u_result_queue.write_ptr_q
-        - u_builder.gen_tone[t].gen_built.u_result_queue.read_ptr_q)
-        == RESULT_PTR_W'(result_count)) && result_entries_match;
-    assign result_spacing_held[t] = ((result_count < 2)
-        || (result_work[result_count-2] + WORK_W'(age_last_q[t]) <= WORK_LIMIT))
-        && ((result_count < 3) || (result_work[0] + WORK_W'(age_prev_q[t]) <= WORK_LIMIT));
+    assign result_queue_held[t] = (RESULT_PTR_W'(
+        u_builder.gen_tone[t].gen_built.u_result_queue.write_ptr_q
+        - u_builder.gen_tone[t].gen_built.u_result_queue.read_ptr_q) == RESULT_PTR_W'(result_count))
+        && result_entries_match;
+    assign result_count_held[t] = 32'(result_count) <= 32'(tone_shots);
+    assign result_no_overflow[t] = !(result_valid[t] && u_builder.tone_queue_full[t]);
 
     always_comb begin
       if (rst_n && group_checked[GROUP_RESULTS]) begin
         helper_result_queue : assert (result_queue_held[t]);
-      end
-      if (rst_n && group_checked[GROUP_SPACING]) begin
-        helper_result_spacing : assert (result_spacing_held[t]);
+        helper_result_count : assert (result_count_held[t]);
+        result_queue_no_overflow : assert (result_no_overflow[t]);
       end
     end
   end
 
-  assign group_ok[GROUP_RESULTS] = !rst_n || (&result_queue_held);
-  assign group_ok[GROUP_SPACING] = !rst_n || (&result_spacing_held);
+  assign group_ok[GROUP_RESULTS] = !rst_n
+      || ((&result_queue_held) && (&result_count_held) && (&result_no_overflow));
 
   // Reach the end of a shot of every built tone
   logic [SLOT_W-1:0] done_slot;

@@ -440,14 +440,9 @@ module eqr_stream_sva
 
   // Tie the builder state to the record order model, as the induction invariants of the proof do.
   // The builder state is read upwards by name, as its result queues sit in generate blocks.
-  localparam int RESULT_QUEUE_DEPTH = 4;
   localparam int RESULT_PTR_W = $clog2(RESULT_QUEUE_DEPTH);
   localparam int RESULT_COUNT_W = $clog2(RESULT_QUEUE_DEPTH + 1);
   localparam int SHOT_COUNT_W = $clog2(SHOT_CREDITS + 1);
-  localparam int AGE_W = 6;
-  localparam int WORK_W = 8;
-  localparam logic [AGE_W-1:0] RESULT_SPACING = AGE_W'(MIN_LENGTH);
-  localparam logic [WORK_W-1:0] WORK_LIMIT = WORK_W'(2 * (NUM_TONES * (SHOT_CREDITS - 1) - 1) + 1);
 
   typedef struct packed {
     logic [SHOT_W-1:0]    shot;
@@ -476,28 +471,27 @@ module eqr_stream_sva
     return index;
   endfunction
 
-  logic                                     build_flight;
-  logic                                     build_header;
-  logic      [      TONE_W-1:0]             flight_tone;
-  logic                                     flight_last;
-  logic                                     build_offset;
-  logic      [      SLOT_W-1:0]             build_slot;
-  logic      [        SLOT_W:0]             build_count;
-  logic      [   MAX_TONES-1:0]             build_done;
-  logic      [   MAX_TONES-1:0]             builder_done;
-  cplx_out_t                                builder_iq;
-  logic                                     builder_iq_end;
-  logic                                     builder_beat_end;
-  logic      [SHOT_COUNT_W-1:0]             shot_count;
-  logic      [      SLOT_W-1:0]             shot_read;
-  logic      [      SLOT_W-1:0]             shot_write;
-  logic      [SHOT_COUNT_W-1:0]             null_count;
-  logic      [      SLOT_W-1:0]             null_read;
-  logic      [      SLOT_W-1:0]             null_write;
-  logic                                     slots_consistent;
-  logic                                     shot_entries_match;
-  logic                                     null_entries_match;
-  logic      [  SHOT_CREDITS:0][WORK_W-1:0] records_before;
+  logic                         build_flight;
+  logic                         build_header;
+  logic      [      TONE_W-1:0] flight_tone;
+  logic                         flight_last;
+  logic                         build_offset;
+  logic      [      SLOT_W-1:0] build_slot;
+  logic      [        SLOT_W:0] build_count;
+  logic      [   MAX_TONES-1:0] build_done;
+  logic      [   MAX_TONES-1:0] builder_done;
+  cplx_out_t                    builder_iq;
+  logic                         builder_iq_end;
+  logic                         builder_beat_end;
+  logic      [SHOT_COUNT_W-1:0] shot_count;
+  logic      [      SLOT_W-1:0] shot_read;
+  logic      [      SLOT_W-1:0] shot_write;
+  logic      [SHOT_COUNT_W-1:0] null_count;
+  logic      [      SLOT_W-1:0] null_read;
+  logic      [      SLOT_W-1:0] null_write;
+  logic                         slots_consistent;
+  logic                         shot_entries_match;
+  logic                         null_entries_match;
 
   assign build_flight = eqr_stream.u_builder.beat_valid_q;
   assign build_header = eqr_stream.u_builder.phase_q;
@@ -529,16 +523,12 @@ module eqr_stream_sva
     end
   end
 
-  // Check the noted shots and count the records ahead of each
+  // Check the noted shots
   always_comb begin
-    logic [   SLOT_W-1:0] slot;
-    logic [MAX_TONES-1:0] left;
-    logic [   WORK_W-1:0] records;
-    logic                 open_before;
-    slots_consistent  = 1'b1;
-    open_before       = 1'b0;
-    records           = '0;
-    records_before[0] = '0;
+    logic [SLOT_W-1:0] slot;
+    logic              open_before;
+    slots_consistent = 1'b1;
+    open_before      = 1'b0;
     for (int i = 0; i < SHOT_CREDITS; i++) begin
       slot = order_head_q + SLOT_W'(i);
       if ((SLOT_W + 1)'(i) < order_count_q) begin
@@ -552,11 +542,6 @@ module eqr_stream_sva
         open_before = open_before
             || !(slot_null_q[slot] || (slot_result_q[slot] == slot_armed_q[slot].tones));
       end
-      slot = build_slot + SLOT_W'(i);
-      left = ((SLOT_W + 1)'(i) < build_count)
-          ? (slot_armed_q[slot].tones & ~((i == 0) ? build_done : '0)) : '0;
-      records = records + WORK_W'($countones(left));
-      records_before[i+1] = records;
     end
   end
 
@@ -625,39 +610,34 @@ module eqr_stream_sva
     (32'(null_count) <= SHOT_CREDITS) && (SLOT_W'(null_write - null_read) == SLOT_W'(null_count))
       && null_entries_match);
 
-  // Result queues, with the work ahead of each queued result against its arrival spacing
+  // Result queues hold the results not yet built, at most one for each armed shot of the tone
   for (genvar t = 0; t < NUM_TONES; t++) begin : gen_result_queue
-    logic [    RESULT_COUNT_W-1:0]             result_count;
-    logic [      RESULT_PTR_W-1:0]             result_read;
-    logic [      RESULT_PTR_W-1:0]             result_write;
-    logic [RESULT_QUEUE_DEPTH-1:0][WORK_W-1:0] result_work;
-    logic                                      result_entries_match;
-    logic [             AGE_W-1:0]             age_last_q;
-    logic [             AGE_W-1:0]             age_prev_q;
+    logic [RESULT_COUNT_W-1:0] result_count;
+    logic [  RESULT_PTR_W-1:0] result_read;
+    logic [  RESULT_PTR_W-1:0] result_write;
+    logic [  SHOT_COUNT_W-1:0] tone_shots;
+    logic                      result_entries_match;
 
     assign result_count = eqr_stream.u_builder.gen_tone[t].gen_built.u_result_queue.count_q;
     assign result_read  = eqr_stream.u_builder.gen_tone[t].gen_built.u_result_queue.read_ptr_q;
     assign result_write = eqr_stream.u_builder.gen_tone[t].gen_built.u_result_queue.write_ptr_q;
 
-    // Note the ages of the last two results
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        age_last_q <= '1;
-        age_prev_q <= '1;
-      end else if (result[t].valid) begin
-        age_last_q <= '0;
-        age_prev_q <= (age_last_q == '1) ? '1 : age_last_q + 1'b1;
-      end else begin
-        age_last_q <= (age_last_q == '1) ? '1 : age_last_q + 1'b1;
-        age_prev_q <= (age_prev_q == '1) ? '1 : age_prev_q + 1'b1;
+    // Count the armed shots that still owe a record of this tone
+    always_comb begin
+      logic [SLOT_W-1:0] slot;
+      tone_shots = '0;
+      for (int i = 0; i < SHOT_CREDITS; i++) begin
+        slot = build_slot + SLOT_W'(i);
+        if (((SLOT_W + 1)'(i) < build_count) && slot_armed_q[slot].tones[t]
+            && ((i != 0) || !build_done[t])) begin
+          tone_shots = tone_shots + 1'b1;
+        end
       end
     end
 
     always_comb begin
       logic           [SHOT_CREDITS-1:0] pending;
-      logic           [      SLOT_W-1:0] offset;
       logic           [      SLOT_W-1:0] slot;
-      logic           [   MAX_TONES-1:0] below;
       result_t                           value;
       queued_result_t                    entry;
       for (int i = 0; i < SHOT_CREDITS; i++) begin
@@ -668,18 +648,13 @@ module eqr_stream_sva
       for (int j = 0; j < RESULT_QUEUE_DEPTH; j++) begin
         entry = eqr_stream.u_builder.gen_tone[t].gen_built.u_result_queue.entry_q[
             RESULT_PTR_W'(result_read + RESULT_PTR_W'(j))];
-        offset = lowest_slot(pending);
-        slot = build_slot + offset;
+        slot = build_slot + lowest_slot(pending);
         value = slot_value_q[slot][t];
         if (((pending != '0) != (RESULT_COUNT_W'(j) < result_count)) || ((pending != '0)
             && (entry != {value.shot, value.state, value.confidence, value.flags, value.index,
             value.iq}))) begin
           result_entries_match = 1'b0;
         end
-        below = slot_armed_q[slot].tones & ((MAX_TONES'(1) << t) - 1'b1)
-            & ~((offset == '0) ? build_done : '0);
-        result_work[j] = ((records_before[offset] + WORK_W'($countones(below))) << 1) +
-            WORK_W'(build_header);
         pending = pending & (pending - 1'b1);
       end
       if (pending != '0) begin
@@ -692,21 +667,8 @@ module eqr_stream_sva
       (RESULT_PTR_W'(result_write - result_read) == RESULT_PTR_W'(result_count))
         && result_entries_match);
 
-    results_spaced :
-    assert property (@(posedge clk) disable iff (!checking_q)
-      result[t].valid |-> age_prev_q >= RESULT_SPACING);
-
-    helper_result_spacing :
-    assert property (@(posedge clk) disable iff (!checking_q)
-      ((result_count < 2) || (result_work[result_count-2] + WORK_W'(age_last_q) <= WORK_LIMIT))
-        && ((result_count < 3) || (result_work[0] + WORK_W'(age_prev_q) <= WORK_LIMIT)));
-
-    // The spacing bounds the queue only while the work bound is below the spacing, as in the
-    // two-tone build that the proof runs.
-    if (WORK_LIMIT < WORK_W'(RESULT_SPACING)) begin : gen_bounded
-      helper_result_count :
-      assert property (@(posedge clk) disable iff (!checking_q) result_count <= RESULT_COUNT_W'(3));
-    end
+    helper_result_count :
+    assert property (@(posedge clk) disable iff (!checking_q) 32'(result_count) <= 32'(tone_shots));
   end
 
   // Record FIFO
