@@ -617,6 +617,9 @@ module eqr_stream_builder_formal
         helper_result_count : assert (result_count_held[t]);
         result_queue_no_overflow : assert (result_no_overflow[t]);
       end
+      if (rst_n) begin
+        result_queue_over_half : cover (32'(result_count) > RESULT_QUEUE_DEPTH / 2);
+      end
     end
   end
 
