@@ -615,7 +615,7 @@ module eqr_stream_builder_formal
       if (rst_n && group_checked[GROUP_RESULTS]) begin
         helper_result_queue : assert (result_queue_held[t]);
         helper_result_count : assert (result_count_held[t]);
-        result_queue_no_overflow : assert (result_no_overflow[t]);
+        tone_queue_no_overflow : assert (result_no_overflow[t]);
       end
       if (rst_n) begin
         result_queue_over_half : cover (32'(result_count) > RESULT_QUEUE_DEPTH / 2);
