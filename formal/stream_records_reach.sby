@@ -1,6 +1,6 @@
 # Cover run against a vacuous record order proof. Within 11 steps of reset a shot of both tones
 # must reach shot_done, the shot queue must fill after its pointers have wrapped, and each result
-# queue must hold more than half its depth, which no result spacing limits here.
+# queue must hold more than half its depth.
 
 [options]
 mode cover
