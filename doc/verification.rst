@@ -226,19 +226,35 @@ times out or stays undecided is a failure.
        ``header_in_shot_and_tone_order``, ``null_header_fields``,
        ``iq_beat_from_own_result``, ``shot_done_after_last_beat`` and
        ``records_within_bound``
-     - smtbmc bitwuzla, bounded
-     - bounded at depth 11, passes. One shot of both tones needs 9 steps from
-       reset to its ``shot_done`` (``stream_records_reach``), and the two
-       further steps allow a late result, a null window or the next shot. The
-       first shot id is all ones, so the second shot crosses the wrap to zero.
-       A full shot queue and the wrap of the queue pointers are beyond this
-       depth and are checked in simulation only.
+     - smtbmc bitwuzla, k-induction
+     - unbounded, passes
+   * - ``stream_records_order``, ``_shots``, ``_nulls``, ``_results``
+     - the helper invariants of ``stream_records``, one group per proof:
+       ``helper_reference``, ``helper_order``, ``helper_flight`` and
+       ``helper_stall``, ``helper_shot_queue``, ``helper_null_queue``,
+       ``helper_result_queue``, ``helper_result_count`` and
+       ``tone_queue_no_overflow``, each also an assertion in ``eqr_stream_sva``
+     - smtbmc bitwuzla, k-induction
+     - unbounded, passes
    * - ``stream_records_reach``
-     - a shot of both tones reaches ``shot_done`` within 9 steps of reset, so
-       that the depth of ``stream_records`` holds a whole shot. SVA
-       counterpart: the cover ``whole_shot_done`` in ``eqr_stream_sva``
+     - a shot of both tones reaches ``shot_done``, the shot queue is full after
+       its pointers wrapped, and each result queue holds more than half its
+       depth. SVA counterpart: the cover ``whole_shot_done``
      - smtbmc bitwuzla, cover
-     - cover reached in step 8, passes
+     - covers reached by step 10, passes
+
+Each proof of the ``stream_records`` set checks one group of assertions and
+assumes the other groups as they held one cycle earlier, and each also checks
+its group from reset, so together they form one induction of length 2. Run as
+one query the same induction took 320 s, too long for CI. The harness assumes
+what the neighbouring units guarantee: shots arm with consecutive ids and a
+non-empty mask of built tones only while fewer than 8 are outstanding, null
+windows come only for armed shots without results and in shot order, and
+results come one per enabled tone only for the oldest unresolved shot that is
+not null. It puts no limit on the rate of results. The result queues are as
+deep as the shot credits, so ``helper_result_count`` bounds them by the armed
+shots alone. With a queue of 4 entries a bounded run of the same harness
+overflows a result queue at step 7.
 
 Each proved property is also written as concurrent SVA in the unit's bound
 checker, so it runs in every simulation. The checkers keep their own reference
@@ -247,9 +263,7 @@ design to the reference queue or WAIT count of a harness. A harness follows one
 watched frame, while ``helper_watch`` in the checker compares every queued
 frame. The assumptions of ``seq_results`` and ``seq_wait`` on the neighbouring
 units are asserted in the checker as well, so a simulation shows whether they
-hold. The assumptions of ``stream_records`` are narrower than the design allows
-(results only for the oldest unresolved shot, a fixed first shot id), because
-they keep the bounded run small. They have no simulation counterpart, and the
+hold. The assumptions of ``stream_records`` have no simulation counterpart, and the
 record order under the full input range is checked by the checker properties
 named above.
 
