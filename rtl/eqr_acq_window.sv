@@ -115,6 +115,7 @@ module eqr_acq_window
   logic                           second_due;
   logic                           second_can_open;
   logic                           open_second;
+  logic                           retire_second;
   logic      [         PTR_W-1:0] opener_slot;
   logic                           open_new;
   logic                           retire;
@@ -252,9 +253,15 @@ module eqr_acq_window
       || (open_last && open_lane_q != 2'd0 && second.first_lane >= open_lane_q);
   assign open_second = second_due && second_can_open;
   assign open_new = open_head || open_second;
+
+  // Retire a colliding window behind a head that opens now. It shares the ADC cycle of the head's
+  // first sample and leaves with it. A second null event in one cycle has no slot, so it never
+  // pairs with a head that retires.
+  assign retire_second = open_head && queue_count_q > COUNT_W'(1'b1) && !second.is_null
+      && second.cause.collision && (second.first_cycle == ts_s1_i);
   assign opener = open_second ? second : head;
   assign opener_slot = queue_head_q + PTR_W'(open_second);
-  assign pop_count = 2'(retire) + 2'(open_new);
+  assign pop_count = 2'(retire) + 2'(open_new) + 2'(retire_second);
   assign new_timebase = |jump_history_q;
   assign new_lo_mask = (open_new && opener.first_lane == 2'd0) ? '1 : '0;
   assign new_hi_mask = (open_new && opener.first_lane != 2'd0) ? ~low_lanes(opener.first_lane) : '0;
@@ -421,15 +428,18 @@ module eqr_acq_window
     if (!rst_n) begin
       acq_null_o <= '0;
     end else begin
-      acq_null_o.valid <= retire;
+      acq_null_o.valid <= retire || retire_second;
       if (retire) begin
         acq_null_o.tag   <= head.tag;
         acq_null_o.cause <= head.is_null ? head.cause : CAUSE_COLLISION;
+      end else if (retire_second) begin
+        acq_null_o.tag   <= second.tag;
+        acq_null_o.cause <= CAUSE_COLLISION;
       end
     end
   end
 
-  assign win_collision_o = retire && (head.is_null ? head.cause.collision : 1'b1);
+  assign win_collision_o = (retire && (head.is_null ? head.cause.collision : 1'b1)) || retire_second;
 
   // Find the newest window a flush keeps
   always_comb begin

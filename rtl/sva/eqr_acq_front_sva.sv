@@ -42,6 +42,11 @@ module eqr_acq_front_sva
     input logic            open_new,
     input logic            open_second,
     input logic            retire,
+    input logic            retire_second,
+    input logic            second_valid,
+    input logic            second_null,
+    input logic            second_collision,
+    input logic [TS_W-1:0] second_first_cycle,
     input logic [     7:0] jump_history
 );
 
@@ -96,7 +101,7 @@ module eqr_acq_front_sva
       left_q   <= '0;
     end else begin
       pushed_q <= pushed_q + 8'(push);
-      left_q   <= left_q + 8'(open_new) + 8'(retire);
+      left_q   <= left_q + 8'(open_new) + 8'(retire) + 8'(retire_second);
     end
   end
 
@@ -189,9 +194,26 @@ module eqr_acq_front_sva
   every_window_leaves_once :
   assert property (@(posedge clk) disable iff (!checking_q) (pushed_q - left_q) == 8'(outstanding));
 
+  at_most_two_leave :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (2'(open_new) + 2'(retire) + 2'(retire_second)) <= 2'd2);
+
+  one_null_event_per_cycle :
+  assert property (@(posedge clk) disable iff (!checking_q) !(retire && retire_second));
+
   second_leaves_behind_collision :
   assert property (@(posedge clk) disable iff (!checking_q)
     (open_new && retire) |-> (open_second && !head_null && head_collision));
+
+  second_retires_behind_opener :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    retire_second |-> (open_new && !open_second && second_valid && !second_null
+      && second_collision && live_s1 && !tb_jump_s1 && second_first_cycle == ts_s1));
+
+  due_second_collision_leaves :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (open_new && !open_second && second_valid && !second_null && second_collision
+      && second_first_cycle == ts_s1) |-> retire_second);
 
   collision_leaves_at_first_sample :
   assert property (@(posedge clk) disable iff (!checking_q)
@@ -380,41 +402,46 @@ module eqr_acq_front_sva
 endmodule
 
 bind eqr_acq_front eqr_acq_front_sva u_acq_front_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .live_s1         (live_s1),
-    .adc_valid_s1    (adc_valid_s1),
-    .cfg_front       (cfg_front_i),
-    .adc_i_s1        (adc_i_s1),
-    .adc_q_s1        (adc_q_s1),
-    .adc_ovr_s1      (adc_ovr_s1),
-    .tap_s4          (tap_s4),
-    .tb_jump_s1      (tb_jump_s1),
-    .acq_tb_jump     (acq_tb_jump_o),
-    .acq_err         (acq_err_o),
-    .acq_busy        (acq_busy_o),
-    .lanes_s4        (lanes_s4),
-    .ctrl_s4         (ctrl_s4),
-    .null_valid      (acq_null_o.valid),
-    .null_cause      (acq_null_o.cause),
-    .ts_s1           (ts_s1),
-    .win_valid       (seq_acq_win_valid_i),
-    .win_ready       (acq_seq_win_ready_o),
-    .push            (u_window.push),
-    .arm_valid_a     (u_window.arm_valid_a),
-    .arm_valid_b     (u_window.arm_valid_b),
-    .arm_real_b      (u_window.arm_real_b),
-    .arm_collide_b   (u_window.arm_collide_b),
-    .queue_count     (u_window.queue_count_q),
-    .head_valid      (u_window.head_valid),
-    .head_null       (u_window.head.is_null),
-    .head_collision  (u_window.head.cause.collision),
-    .head_due        (u_window.head_due),
-    .head_first_cycle(u_window.head.first_cycle),
-    .open_q          (u_window.open_q),
-    .open_last       (u_window.open_last),
-    .open_new        (u_window.open_new),
-    .open_second     (u_window.open_second),
-    .retire          (u_window.retire),
-    .jump_history    (u_window.jump_history_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .live_s1           (live_s1),
+    .adc_valid_s1      (adc_valid_s1),
+    .cfg_front         (cfg_front_i),
+    .adc_i_s1          (adc_i_s1),
+    .adc_q_s1          (adc_q_s1),
+    .adc_ovr_s1        (adc_ovr_s1),
+    .tap_s4            (tap_s4),
+    .tb_jump_s1        (tb_jump_s1),
+    .acq_tb_jump       (acq_tb_jump_o),
+    .acq_err           (acq_err_o),
+    .acq_busy          (acq_busy_o),
+    .lanes_s4          (lanes_s4),
+    .ctrl_s4           (ctrl_s4),
+    .null_valid        (acq_null_o.valid),
+    .null_cause        (acq_null_o.cause),
+    .ts_s1             (ts_s1),
+    .win_valid         (seq_acq_win_valid_i),
+    .win_ready         (acq_seq_win_ready_o),
+    .push              (u_window.push),
+    .arm_valid_a       (u_window.arm_valid_a),
+    .arm_valid_b       (u_window.arm_valid_b),
+    .arm_real_b        (u_window.arm_real_b),
+    .arm_collide_b     (u_window.arm_collide_b),
+    .queue_count       (u_window.queue_count_q),
+    .head_valid        (u_window.head_valid),
+    .head_null         (u_window.head.is_null),
+    .head_collision    (u_window.head.cause.collision),
+    .head_due          (u_window.head_due),
+    .head_first_cycle  (u_window.head.first_cycle),
+    .open_q            (u_window.open_q),
+    .open_last         (u_window.open_last),
+    .open_new          (u_window.open_new),
+    .open_second       (u_window.open_second),
+    .retire            (u_window.retire),
+    .retire_second     (u_window.retire_second),
+    .second_valid      (u_window.queue_count_q > 3'd1),
+    .second_null       (u_window.second.is_null),
+    .second_collision  (u_window.second.cause.collision),
+    .second_first_cycle(u_window.second.first_cycle),
+    .jump_history      (u_window.jump_history_q)
 );
