@@ -127,7 +127,9 @@ opened. A COLLISION window holds its entry like a window that opens and retires
 in the cycle after its first sample was on the ADC port. Two windows can start
 in one ADC cycle, so when the one behind a COLLISION window is due in that
 cycle, it opens as the COLLISION window retires, and both leave the queue
-together. The events go to the sequencer's result slots and to the record
+together. A COLLISION window behind a head that opens in its own first ADC
+cycle retires with it in the same way. There is still at most one null event
+per cycle, so two null windows in one ADC cycle leave one per cycle. The events go to the sequencer's result slots and to the record
 builder. The record builder restores the specification's order from the shot
 order of MEASURE, which the sequencer passes to it when it arms a window, so a
 null window's records always follow the records of the windows armed before
