@@ -217,7 +217,12 @@ variant, top and size, for example::
 
    make synth SYN_VARIANT=t1_eqr_integrator EQR_TOP=eqr_integrator EQR_NUM_TONES=1
 
-Synthesis is hierarchical, so the reports count cells per unit. Every
+Synthesis is hierarchical, so the reports count cells per unit. The
+SystemVerilog front end writes one module per instance, so before synthesis
+``syn/canonicalize.tcl`` merges modules whose bodies are identical, and each
+distinct body is synthesized once. Without this the eight tones of every
+per-tone unit were synthesized eight times, and the full build took over an
+hour and a half. Every
 multiplier is Booth-encoded before the first coarse pass of the flow, and the
 operand widths of each one are written to ``synth_multipliers.txt`` beside the
 other reports. Adders use the Kogge-Stone carry lookahead of the flow. The NCO
@@ -230,10 +235,90 @@ that placement will buffer, and hold is left negative until clock tree
 synthesis repairs it. Each port has the same budget as its neighbour on the die
 (5.0 ns of input and output delay at most, 0.5 ns and -0.2 ns at least).
 
+Full build
+~~~~~~~~~~
+
+``make synth`` of the full default build merges 135 module copies, and Yosys
+then takes 46 minutes (26 minutes of processor time) on a machine shared with
+other runs. The timing step takes about ten more. Every one of the 168
+multipliers is Booth-encoded. Timing before placement:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+   * - ``u_acq_front``
+     - 48,101
+     - 617,308
+   * - ``u_demod``
+     - 1,104,315
+     - 12,890,606
+   * - ``u_integrator``
+     - 129,667
+     - 1,448,655
+   * - ``u_discriminator``
+     - 314,549
+     - 3,573,152
+   * - ``u_sequencer``
+     - 47,435
+     - 574,864
+   * - ``u_host``
+     - 25,468
+     - 605,596
+   * - ``u_stream``
+     - 14,644
+     - 401,420
+   * - ``u_link``
+     - 11,484
+     - 314,013
+   * - total
+     - 1,695,666
+     - 22,756,804 with the macros
+
+The 23 SRAM macros (1 x 1P 1024x64, 16 x 1P 256x64 and 6 x 2P 256x32) take
+2,332,434 um2 of that area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Worst slack (ns)
+     - Failing endpoints
+     - Worst path
+   * - Setup, slow corner
+     - -7.732
+     - 3,903
+     - ``u_acq_front/acq_demod_lanes_s4_o`` into ``demod_prod_s5`` of every tone
+   * - Setup, fast corner
+     - +3.922
+     - 0
+     - the same path
+   * - Hold, slow corner
+     - -0.728
+     - 1,451
+     - ``u_host/u_apb/host_seq_prog_o`` into the program SRAM's ``A_DIN``
+   * - Hold, fast corner
+     - -0.273
+     - 1,583
+     - the same path
+
+Hold is repaired after clock tree synthesis and is negative here by
+construction. The failing setup paths all start at the front's stage-4 sample
+registers, each of which drives 459 product inputs of the eight tones with no
+buffering. The paths that start at a unit input in the unit runs below start
+at a register at the top: the corrected samples into the lane products at
+-7.732 ns, the discriminator's ``cfg_disc`` into ``x_s9`` at +4.162 ns and the
+link's head into the trigger queue at +2.238 ns.
+
+Unit runs
+~~~~~~~~~
+
 The runs below were made with ``make synth`` and the variant named in the
 first column. Unit runs use the default build (8 tones, MAX_WINDOW 256,
 7 peers) unless the variant starts with ``t1_``, which is one tone. Area
-includes the SRAM macros. The full default build has not been measured yet.
+includes the SRAM macros.
 
 .. list-table::
    :header-rows: 1
