@@ -25,10 +25,12 @@ module eqr_acq_front
     input  logic      [SHOT_W-1:0] seq_acq_trig_left_shot_i,
     input  logic                   seq_acq_flush_i,
 
-    // Corrected lanes and window control at stage 4
-    output logic      [TS_W-1:0] acq_demod_ts_s1_o,
-    output cs_lanes_t            acq_demod_lanes_s4_o,
-    output acq_ctrl_t            acq_demod_ctrl_s4_o,
+    // Corrected lanes and window control at stage 4, with one copy of the lanes and of the
+    // product load flags per tone
+    output logic       [     TS_W-1:0] acq_demod_ts_s1_o,
+    output cs_lanes_t  [NUM_TONES-1:0] acq_demod_lanes_s4_o,
+    output prod_load_t [NUM_TONES-1:0] acq_demod_load_s4_o,
+    output acq_ctrl_t                  acq_demod_ctrl_s4_o,
 
     // Raw samples for capture, aligned with the lane control
     output cap_tap_t acq_stream_tap_s4_o,
@@ -95,7 +97,6 @@ module eqr_acq_front
   acq_ctrl_t                                ctrl_s2;
   acq_ctrl_t                                ctrl_s3;
   acq_ctrl_t                                ctrl_s4;
-  cs_lanes_t                                lanes_s4;
   cap_tap_t                                 tap_s2;
   cap_tap_t                                 tap_s3;
   cap_tap_t                                 tap_s4;
@@ -233,23 +234,54 @@ module eqr_acq_front
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lanes_s4 <= '0;
-      ctrl_s4  <= '0;
+      ctrl_s4 <= '0;
     end else if (live_s3) begin
       ctrl_s4 <= ctrl_s3;
       ctrl_s4.lo_flags.overrange <= ctrl_s3.lo_flags.overrange
           || ((corr_clip & ctrl_s3.lo_mask) != '0);
       ctrl_s4.hi_flags.overrange <= ctrl_s3.hi_flags.overrange
           || ((corr_clip & ctrl_s3.hi_mask) != '0);
-      for (int lane = 0; lane < LANES; lane++) begin
-        lanes_s4.sample_i[lane] <= saturate(corr_i_round[lane]);
-        lanes_s4.sample_q[lane] <= saturate(corr_q_round[lane]);
-      end
     end
   end
 
-  assign acq_demod_lanes_s4_o = lanes_s4;
-  assign acq_demod_ctrl_s4_o  = ctrl_s4;
+  assign acq_demod_ctrl_s4_o = ctrl_s4;
+
+  // Register the lanes and load flags once per tone
+  // One register per lane bit drove over 400 product gates, and one decoded load flag enabled every
+  // product register. Each tone takes its own lanes, and each group of 74 product registers its own
+  // flag. The keep attribute stops synthesis from merging the copies. The copies load every cycle,
+  // which keeps live_s3 off a thousand enables. Stage 3 holds zeros until it is live, and zeros
+  // round to zero lanes and a clear flag.
+  logic lanes_active_s3;
+
+  assign lanes_active_s3 = (ctrl_s3.lo_mask != '0) || (ctrl_s3.hi_mask != '0);
+
+  for (genvar tone = 0; tone < NUM_TONES; tone++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acq_demod_lanes_s4_o[tone] <= '0;
+      end else begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          acq_demod_lanes_s4_o[tone].sample_i[lane] <= saturate(corr_i_round[lane]);
+          acq_demod_lanes_s4_o[tone].sample_q[lane] <= saturate(corr_q_round[lane]);
+        end
+      end
+    end
+
+    for (genvar kind = 0; kind < MIX_KINDS; kind++) begin : g_kind
+      for (genvar group = 0; group < PROD_LOAD_GROUPS; group++) begin : g_group
+        (* keep *)
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            acq_demod_load_s4_o[tone][kind][group] <= 1'b0;
+          end else begin
+            acq_demod_load_s4_o[tone][kind][group] <= lanes_active_s3;
+          end
+        end
+      end
+    end
+  end
 
   // Delay raw samples for capture. A missing sample is kept as zero with its overrange bit cleared.
   always_ff @(posedge clk or negedge rst_n) begin

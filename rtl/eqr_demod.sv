@@ -13,9 +13,11 @@ module eqr_demod
     /* verilator lint_on UNUSEDSIGNAL */
 
     // From the front
-    input logic      [TS_W-1:0] acq_demod_ts_s1_i,
-    input cs_lanes_t            acq_demod_lanes_s4_i,
-    input acq_ctrl_t            acq_demod_ctrl_s4_i,
+    // One copy of the lanes and of the product load flags per tone
+    input logic       [     TS_W-1:0] acq_demod_ts_s1_i,
+    input cs_lanes_t  [NUM_TONES-1:0] acq_demod_lanes_s4_i,
+    input prod_load_t [NUM_TONES-1:0] acq_demod_load_s4_i,
+    input acq_ctrl_t                  acq_demod_ctrl_s4_i,
 
     // One value per window cycle and tone at stage 6
     output wcyc_t                   demod_integ_wcyc_s6_o,
@@ -92,8 +94,8 @@ module eqr_demod
         .rst_n                     (rst_n),
         .cfg_nco_i                 (cfg_nco_i[tone]),
         .acq_tone_ts_s1_i          (acq_demod_ts_s1_i),
-        .acq_tone_lanes_s4_i       (acq_demod_lanes_s4_i),
-        .demod_tone_load_s4_i      (lanes_active_s4),
+        .acq_tone_lanes_s4_i       (acq_demod_lanes_s4_i[tone]),
+        .acq_tone_load_s4_i        (acq_demod_load_s4_i[tone]),
         .demod_tone_lo_mask_s5_i   (demod_lo_mask_s5),
         .demod_tone_hi_mask_s5_i   (demod_hi_mask_s5),
         .demod_tone_valid_s5_i     (demod_ctrl_s5.meta.valid),

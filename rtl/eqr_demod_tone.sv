@@ -8,11 +8,12 @@ module eqr_demod_tone
 
     input cfg_nco_t cfg_nco_i,
 
-    input logic      [TS_W-1:0] acq_tone_ts_s1_i,
-    input cs_lanes_t            acq_tone_lanes_s4_i,
+    // Own copy of the lanes, with one load flag per product kind and lane group
+    input logic       [TS_W-1:0] acq_tone_ts_s1_i,
+    input cs_lanes_t             acq_tone_lanes_s4_i,
+    input prod_load_t            acq_tone_load_s4_i,
 
     // Shared control, with one copy of each lane mask per product kind
-    input logic                            demod_tone_load_s4_i,
     input logic [MIX_KINDS-1:0][LANES-1:0] demod_tone_lo_mask_s5_i,
     input logic [MIX_KINDS-1:0][LANES-1:0] demod_tone_hi_mask_s5_i,
     input logic                            demod_tone_valid_s5_i,
@@ -159,8 +160,21 @@ module eqr_demod_tone
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       demod_prod_s5 <= '0;
-    end else if (demod_tone_load_s4_i) begin
-      demod_prod_s5 <= lane_prod;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (acq_tone_load_s4_i[KIND_I_COS][lane/PROD_LOAD_LANES]) begin
+          demod_prod_s5[lane].i_cos <= lane_prod[lane].i_cos;
+        end
+        if (acq_tone_load_s4_i[KIND_Q_SIN][lane/PROD_LOAD_LANES]) begin
+          demod_prod_s5[lane].q_sin <= lane_prod[lane].q_sin;
+        end
+        if (acq_tone_load_s4_i[KIND_Q_COS][lane/PROD_LOAD_LANES]) begin
+          demod_prod_s5[lane].q_cos <= lane_prod[lane].q_cos;
+        end
+        if (acq_tone_load_s4_i[KIND_I_SIN][lane/PROD_LOAD_LANES]) begin
+          demod_prod_s5[lane].i_sin <= lane_prod[lane].i_sin;
+        end
+      end
     end
   end
 

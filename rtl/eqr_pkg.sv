@@ -46,6 +46,8 @@ package eqr_pkg;
   parameter int MIX_W = CS_W + NCO_W;
   parameter int MIX_KINDS = 4;
   parameter int MIX_NCO_COPIES = 2;
+  parameter int PROD_LOAD_LANES = 2;
+  parameter int PROD_LOAD_GROUPS = LANES / PROD_LOAD_LANES;
   parameter int D_W = 20;
   parameter int D_SHIFT = NCO_W - 1;
   parameter int W_W = 16;
@@ -177,6 +179,9 @@ package eqr_pkg;
     logic [LANES-1:0][CS_W-1:0] sample_i;
     logic [LANES-1:0][CS_W-1:0] sample_q;
   } cs_lanes_t;
+
+  // Front to demodulator, product load flags of one tone at stage 4
+  typedef logic [MIX_KINDS-1:0][PROD_LOAD_GROUPS-1:0] prod_load_t;
 
   // Window cycle completed by the carry and the low lanes
   typedef struct packed {

@@ -63,7 +63,8 @@ module eqr_top
 
   // Front
   logic        [        TS_W-1:0]    acq_demod_ts_s1;
-  cs_lanes_t                         acq_demod_lanes_s4;
+  cs_lanes_t   [   NUM_TONES-1:0]    acq_demod_lanes_s4;
+  prod_load_t  [   NUM_TONES-1:0]    acq_demod_load_s4;
   acq_ctrl_t                         acq_demod_ctrl_s4;
   cap_tap_t                          acq_stream_tap_s4;
   null_evt_t                         acq_null;
@@ -192,6 +193,7 @@ module eqr_top
       .seq_acq_flush_i          (seq_acq_flush),
       .acq_demod_ts_s1_o        (acq_demod_ts_s1),
       .acq_demod_lanes_s4_o     (acq_demod_lanes_s4),
+      .acq_demod_load_s4_o      (acq_demod_load_s4),
       .acq_demod_ctrl_s4_o      (acq_demod_ctrl_s4),
       .acq_stream_tap_s4_o      (acq_stream_tap_s4),
       .acq_null_o               (acq_null),
@@ -206,6 +208,7 @@ module eqr_top
       .cfg_nco_i            (host_demod_cfg_nco),
       .acq_demod_ts_s1_i    (acq_demod_ts_s1),
       .acq_demod_lanes_s4_i (acq_demod_lanes_s4),
+      .acq_demod_load_s4_i  (acq_demod_load_s4),
       .acq_demod_ctrl_s4_i  (acq_demod_ctrl_s4),
       .demod_integ_wcyc_s6_o(demod_integ_wcyc_s6),
       .demod_integ_data_s6_o(demod_integ_data_s6),

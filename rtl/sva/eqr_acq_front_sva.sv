@@ -6,17 +6,19 @@ module eqr_acq_front_sva
     input logic clk,
     input logic rst_n,
 
-    input logic                   live_s1,
-    input logic                   adc_valid_s1,
-    input logic                   tb_jump_s1,
-    input logic                   acq_tb_jump,
-    input err_inc_t               acq_err,
-    input logic                   acq_busy,
-    input cs_lanes_t              lanes_s4,
-    input acq_ctrl_t              ctrl_s4,
-    input logic                   null_valid,
-    input null_cause_t            null_cause,
-    input logic        [TS_W-1:0] ts_s1,
+    input logic                        live_s1,
+    input logic                        adc_valid_s1,
+    input logic                        tb_jump_s1,
+    input logic                        acq_tb_jump,
+    input err_inc_t                    acq_err,
+    input logic                        acq_busy,
+    input cs_lanes_t                   lanes_s4,
+    input cs_lanes_t   [NUM_TONES-1:0] lanes_copy_s4,
+    input prod_load_t  [NUM_TONES-1:0] load_copy_s4,
+    input acq_ctrl_t                   ctrl_s4,
+    input logic                        null_valid,
+    input null_cause_t                 null_cause,
+    input logic        [     TS_W-1:0] ts_s1,
 
     input cfg_front_t                        cfg_front,
     input logic       [LANES-1:0][ADC_W-1:0] adc_i_s1,
@@ -260,6 +262,23 @@ module eqr_acq_front_sva
     ((ctrl_s4.lo_mask == '0) |-> (ctrl_s4.lo_flags == '0))
     and ((ctrl_s4.hi_mask == '0) |-> (ctrl_s4.hi_flags == '0)));
 
+  // Copies for the mixers
+  localparam int LOAD_BITS = $bits(prod_load_t);
+
+  logic lanes_active_s4;
+
+  assign lanes_active_s4 = (ctrl_s4.lo_mask != '0) || (ctrl_s4.hi_mask != '0);
+
+  for (genvar tone = 1; tone < NUM_TONES; tone++) begin : gen_lanes_copy
+    lanes_copy_match :
+    assert property (@(posedge clk) disable iff (!rst_n) lanes_copy_s4[tone] == lanes_s4);
+  end
+
+  for (genvar tone = 0; tone < NUM_TONES; tone++) begin : gen_load_copy
+    load_copy_match :
+    assert property (@(posedge clk) disable iff (!rst_n) load_copy_s4[tone] == {LOAD_BITS{lanes_active_s4}});
+  end
+
   missing_samples_zero :
   assert property (@(posedge clk) disable iff (!checking_q) !adc_valid_s4 |-> (lanes_s4 == '0));
 
@@ -393,7 +412,9 @@ bind eqr_acq_front eqr_acq_front_sva u_acq_front_sva (
     .acq_tb_jump     (acq_tb_jump_o),
     .acq_err         (acq_err_o),
     .acq_busy        (acq_busy_o),
-    .lanes_s4        (lanes_s4),
+    .lanes_s4        (acq_demod_lanes_s4_o[0]),
+    .lanes_copy_s4   (acq_demod_lanes_s4_o),
+    .load_copy_s4    (acq_demod_load_s4_o),
     .ctrl_s4         (ctrl_s4),
     .null_valid      (acq_null_o.valid),
     .null_cause      (acq_null_o.cause),
