@@ -82,6 +82,16 @@ folds the Booth encoders into the rows, and with a single copy each NCO bit
 drove about 100 loads, whose clock-to-output of 2.2 ns took the product stage
 past the period before placement.
 
+The front registers the stage-4 lanes once per tone for the same reason. With
+one register, each lane bit drove about 460 product gates of the eight tones.
+It also registers the product load flag, which is set while either lane mask
+holds a lane, once per product kind and pair of lanes of every tone
+(``PROD_LOAD_LANES``), so each copy enables 74 product register bits. A single
+flag decoded in the demodulator had enabled all 4,736 product register bits.
+The copies carry a keep attribute so that synthesis does not merge them. They
+load on every cycle, which is safe because stage 3 holds zeros until the
+pipeline is live, and zeros give zero lanes and a clear flag.
+
 Number formats and multipliers
 ------------------------------
 
