@@ -72,8 +72,10 @@ Each tone is one instance of ``eqr_demod_tone``, which contains the tone's NCO,
 the Booth encoders, the 16 lane products, the masked sums, the carried sum and
 the stage-6 output register. Nothing in it depends on the tone index, so every
 tone has the same module body and synthesis can share it. ``eqr_demod`` holds
-what the tones share: the stage-5 control, the lane mask copies, the carried
-flags and the outputs.
+what the tones share: the stage-5 control, the carried flags and the outputs.
+It also gives each tone its own registered copies of the lane masks (one per
+product kind) and of the output and carry enables, because shared copies would
+each reach several hundred loads in the eight-tone build.
 
 The NCO keeps two identical copies of its output registers (``MIX_NCO_COPIES``).
 The products of the I sample read one copy and the products of the Q sample

@@ -45,21 +45,23 @@ module eqr_demod
     end
   end
 
-  // Replicate the lane masks per product kind.
-  // One copy would drive close to 300 mask gates. The keep attribute stops synthesis from merging
-  // the copies.
-  logic [MIX_KINDS-1:0][LANES-1:0] demod_lo_mask_s5;
-  logic [MIX_KINDS-1:0][LANES-1:0] demod_hi_mask_s5;
+  // Replicate the lane masks per tone and product kind
+  // One copy per kind drove close to 300 mask gates of the eight tones. The keep attribute stops
+  // synthesis from merging the copies.
+  logic [NUM_TONES-1:0][MIX_KINDS-1:0][LANES-1:0] demod_lo_mask_s5;
+  logic [NUM_TONES-1:0][MIX_KINDS-1:0][LANES-1:0] demod_hi_mask_s5;
 
-  for (genvar kind = 0; kind < MIX_KINDS; kind++) begin : g_mask
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        demod_lo_mask_s5[kind] <= '0;
-        demod_hi_mask_s5[kind] <= '0;
-      end else begin
-        demod_lo_mask_s5[kind] <= acq_demod_ctrl_s4_i.lo_mask;
-        demod_hi_mask_s5[kind] <= acq_demod_ctrl_s4_i.hi_mask;
+  for (genvar tone = 0; tone < NUM_TONES; tone++) begin : g_mask
+    for (genvar kind = 0; kind < MIX_KINDS; kind++) begin : g_kind
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          demod_lo_mask_s5[tone][kind] <= '0;
+          demod_hi_mask_s5[tone][kind] <= '0;
+        end else begin
+          demod_lo_mask_s5[tone][kind] <= acq_demod_ctrl_s4_i.lo_mask;
+          demod_hi_mask_s5[tone][kind] <= acq_demod_ctrl_s4_i.hi_mask;
+        end
       end
     end
   end
@@ -68,9 +70,6 @@ module eqr_demod
   logic demod_carry_valid_s6;
   sflags_t demod_carry_flags_s6;
   wcyc_t demod_wcyc_s6;
-  logic carry_load;
-
-  assign carry_load = demod_lanes_active_s5 | demod_carry_valid_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,6 +84,31 @@ module eqr_demod
     end
   end
 
+  // Replicate the tone enables
+  // Shared output and carry enables would reach 320 and 624 register bits of the eight tones, so
+  // each tone takes its own copies. The keep attribute stops synthesis from merging them.
+  logic [NUM_TONES-1:0] demod_tone_valid_s5;
+  logic [NUM_TONES-1:0] demod_tone_active_s5;
+  logic [NUM_TONES-1:0] demod_tone_carry_valid_s6;
+  logic [NUM_TONES-1:0] tone_carry_load;
+
+  for (genvar tone = 0; tone < NUM_TONES; tone++) begin : g_enable
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        demod_tone_valid_s5[tone]       <= 1'b0;
+        demod_tone_active_s5[tone]      <= 1'b0;
+        demod_tone_carry_valid_s6[tone] <= 1'b0;
+      end else begin
+        demod_tone_valid_s5[tone]       <= acq_demod_ctrl_s4_i.meta.valid;
+        demod_tone_active_s5[tone]      <= lanes_active_s4;
+        demod_tone_carry_valid_s6[tone] <= |demod_hi_mask_s5[tone][0];
+      end
+    end
+
+    assign tone_carry_load[tone] = demod_tone_active_s5[tone] | demod_tone_carry_valid_s6[tone];
+  end
+
   // Demodulate each tone
   cplx_d_t [NUM_TONES-1:0] tone_demod_data_s6;
 
@@ -96,10 +120,10 @@ module eqr_demod
         .acq_tone_ts_s1_i          (acq_demod_ts_s1_i),
         .acq_tone_lanes_s4_i       (acq_demod_lanes_s4_i[tone]),
         .acq_tone_load_s4_i        (acq_demod_load_s4_i[tone]),
-        .demod_tone_lo_mask_s5_i   (demod_lo_mask_s5),
-        .demod_tone_hi_mask_s5_i   (demod_hi_mask_s5),
-        .demod_tone_valid_s5_i     (demod_ctrl_s5.meta.valid),
-        .demod_tone_carry_load_s5_i(carry_load),
+        .demod_tone_lo_mask_s5_i   (demod_lo_mask_s5[tone]),
+        .demod_tone_hi_mask_s5_i   (demod_hi_mask_s5[tone]),
+        .demod_tone_valid_s5_i     (demod_tone_valid_s5[tone]),
+        .demod_tone_carry_load_s5_i(tone_carry_load[tone]),
         .tone_demod_data_s6_o      (tone_demod_data_s6[tone])
     );
   end

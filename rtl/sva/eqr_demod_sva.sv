@@ -92,6 +92,14 @@ module eqr_demod_sva
   // Check tone outputs
   for (genvar tone = 0; tone < MAX_TONES; tone++) begin : g_tone
     if (tone < NUM_TONES) begin : g_active
+      tone_copies_match :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        eqr_demod.demod_tone_valid_s5[tone] == eqr_demod.demod_ctrl_s5.meta.valid
+        && eqr_demod.demod_tone_active_s5[tone] == eqr_demod.demod_lanes_active_s5
+        && eqr_demod.demod_tone_carry_valid_s6[tone] == demod_carry_valid_s6
+        && eqr_demod.demod_lo_mask_s5[tone] == {MIX_KINDS{eqr_demod.demod_ctrl_s5.lo_mask}}
+        && eqr_demod.demod_hi_mask_s5[tone] == {MIX_KINDS{eqr_demod.demod_ctrl_s5.hi_mask}});
+
       d_within_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
         demod_integ_data_s6_o[tone].re >= -D_PEAK && demod_integ_data_s6_o[tone].re <= D_PEAK
