@@ -72,8 +72,10 @@ Each tone is one instance of ``eqr_demod_tone``, which contains the tone's NCO,
 the Booth encoders, the 16 lane products, the masked sums, the carried sum and
 the stage-6 output register. Nothing in it depends on the tone index, so every
 tone has the same module body and synthesis can share it. ``eqr_demod`` holds
-what the tones share: the stage-5 control, the lane mask copies, the carried
-flags and the outputs.
+what the tones share: the stage-5 control, the carried flags and the outputs.
+It also gives each tone its own registered copies of the lane masks (one per
+product kind) and of the output and carry enables, because shared copies would
+each reach several hundred loads in the eight-tone build.
 
 The NCO keeps two identical copies of its output registers (``MIX_NCO_COPIES``).
 The products of the I sample read one copy and the products of the Q sample
@@ -81,6 +83,16 @@ read the other, so every register feeds the rows of one product. Synthesis
 folds the Booth encoders into the rows, and with a single copy each NCO bit
 drove about 100 loads, whose clock-to-output of 2.2 ns took the product stage
 past the period before placement.
+
+The front registers the stage-4 lanes once per tone for the same reason. With
+one register, each lane bit drove about 460 product gates of the eight tones.
+It also registers the product load flag, which is set while either lane mask
+holds a lane, once per product kind and pair of lanes of every tone
+(``PROD_LOAD_LANES``), so each copy enables 74 product register bits. A single
+flag decoded in the demodulator had enabled all 4,736 product register bits.
+The copies carry a keep attribute so that synthesis does not merge them. They
+load on every cycle, which is safe because stage 3 holds zeros until the
+pipeline is live, and zeros give zero lanes and a clear flag.
 
 Number formats and multipliers
 ------------------------------
