@@ -316,10 +316,17 @@ The 23 SRAM macros (1 x 1P 1024x64, 16 x 1P 256x64 and 6 x 2P 256x32) take
      - 1,583
      - the same path
 
-Hold is repaired after clock tree synthesis and is negative here by
-construction. The failing setup paths all start at the front's stage-4 sample
-registers, each of which drives 459 product inputs of the eight tones with no
-buffering. The paths that start at a unit input in the unit runs below start
+This run was made before the front registered its stage-4 lanes and load
+flags once per tone, and the full build has not been synthesized since. Hold
+is repaired after clock tree synthesis and is negative here by construction.
+Of the failing setup endpoints, 2,592 are mixer products, on paths from the
+front's stage-4 sample registers, each of which drove 459 product inputs of
+the eight tones with no buffering. The other 1,311 are entries of the
+sequencer's trigger queue, on paths from the top-level input ``ts_i`` with its
+5 ns input delay, at -0.442 ns. A two-tone build of the top with the per-tone
+copies (``make synth SYN_VARIANT=t2_top EQR_NUM_TONES=2 EQR_MAX_WINDOW=64``)
+has +1.223 ns on the paths from the sample registers into the products, and no
+net of the demodulator path drives more than 73 loads. The paths that start at a unit input in the unit runs below start
 at a register at the top: the corrected samples into the lane products at
 -7.732 ns, the discriminator's ``cfg_disc`` into ``x_s9`` at +4.162 ns and the
 link's head into the trigger queue at +2.238 ns.
@@ -446,8 +453,8 @@ The worst setup paths at the slow corner are these. A path that starts at a
 unit input carries the full 5.0 ns input delay, although at the top the same
 path starts at a register.
 
-* Demodulator: ``acq_demod_lanes_s4_i`` through a lane product into
-  ``demod_prod_s5`` at -2.451 ns. From a register (register-to-register paths
+* Demodulator, before the per-tone lane copies: ``acq_demod_lanes_s4_i``
+  through a lane product into ``demod_prod_s5`` at -2.451 ns. From a register (register-to-register paths
   of the same netlist, reported by OpenSTA by hand), the NCO output
   ``nco_demod_cos_s4`` or ``nco_demod_sin_s4`` into the lane products has
   +1.196 ns, the worst register-to-register path of the run. With one copy of

@@ -79,12 +79,13 @@ make lint test elab
 | `make netlist-test` | the laid-out units' netlists from X in Icarus, and one top-level scenario with each netlist in place of its RTL (outside CI, after `make pnr`) |
 
 `make pnr` lays out one unit at a time at the default build size, because the
-whole block is far past what the flow routes in two hours. `PNR_UNITS` names
-the units (`eqr_link` and `eqr_stream` by default), each laid out from the one
-`syn/config.mk` and `syn/constraints.sdc`.
+whole block (1.7 million cells) is far past what the flow routes in two hours.
+`PNR_UNITS` names the units (`eqr_link`, `eqr_stream` and `eqr_sequencer` by
+default), each laid out from the one `syn/config.mk` and
+`syn/constraints.sdc`.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
-Yices, GCC, Python 3 with NumPy and, for `synth` and `pnr`, the OpenROAD flow
+Yices and Bitwuzla, GCC, Python 3 with NumPy and, for `synth` and `pnr`, the OpenROAD flow
 scripts with the IHP SG13G2 PDK.
 
 ## Measured results
@@ -101,9 +102,11 @@ scripts with the IHP SG13G2 PDK.
 | NCO worst spur | 80 dB below the tone | 119.9 dB below the tone | `make nco-test` |
 | Fault mix, 2,000 shots on eight tones | no hang, no lost or duplicated record, no unflagged mismatch | none of these | `make tb-test` (`fault_mix`) |
 | Line and branch coverage of the RTL, default build | 90% | 99.9% of lines (1,537 of 1,538), 98.7% of branches (540 of 547), 16 of 16 cover points | `make coverage` |
-| Proofs at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 | pass | `link_rxq`, `seq_results` and `seq_wait` unbounded, `stream_records` bounded at depth 11 | `make formal` |
+| Proofs at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 | pass | `link_rxq`, `seq_results`, `seq_wait` and `stream_records` with its four helper groups unbounded, `stream_records_reach` covers reached | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py` |
-| `m_axis_tready` slack at the slow corner, with its input delay | not negative | +5.65 ns, and no path to an SRAM pin | `make synth` (unit `eqr_stream`) |
+| Full default build synthesized | completes in about an hour | 1,695,666 cells and 23 SRAM macros, 46 minutes in Yosys | `make synth` |
+| Timing of the full build before placement, 80 MHz | no negative slack | setup -7.732 ns slow (3,903 endpoints, all into the mixer products) and +3.922 ns fast; hold -0.728 ns slow and -0.273 ns fast before hold repair | `make synth` |
+| `m_axis_tready` slack at the slow corner, with its input delay | not negative | +5.611 ns in the full build, and no path to an SRAM pin | `make synth` |
 | Layout of `eqr_link`, default build | routed, no DRC, no negative slack at either corner | 16,221 cells, 0 router DRC violations, setup +2.25 ns slow and +5.48 ns fast, hold +0.47 ns slow and +0.19 ns fast | `make pnr` (`PNR_UNITS=eqr_link`) |
 | Layout of `eqr_stream`, default build | routed, no DRC, no negative slack at either corner | 23,533 cells and 6 two-port SRAM macros, 0 router DRC violations, setup +1.19 ns slow and +5.01 ns fast, hold -0.055 ns slow (1 endpoint) and -0.049 ns fast (3 endpoints), missed | `make pnr` (`PNR_UNITS=eqr_stream`) |
 | Netlist of `eqr_link` and `eqr_stream` from X | every control output known after reset, one top-level scenario passes | both pass (`link_exchange`, `backpressure`) | `make netlist-test` |
@@ -113,46 +116,47 @@ Synthesis figures per unit and the multiplier list are in
 
 ## Known issues
 
-- Synthesis of the full default build (`make synth`) has not completed. Its
-  one run ended early in Yosys and was not repeated. From the one-tone run
-  times it needs about two hours, twice the hour aimed at, because every tone
-  is its own module copy after elaboration. No full-size cell count or timing
-  is given, and the per-unit runs in `doc/microarchitecture.rst` stand in for
-  it.
-- Per-tone logic is far above the estimate of the Eder-QRS architecture,
-  section Budgets. One tone of the demodulator (NCO and mixer) synthesizes to
-  135,602 cells and one tone of the discriminator to 42,486 (`make synth` unit
-  runs), so a full build is about 1.6 million cells.
-- The mixer's product stage misses the slow corner before placement by
-  0.065 ns register to register, because each NCO output bit drives 100 to 130
-  loads unbuffered. The discriminator's boundary stage, which missed by
-  6.04 ns, now has +3.75 ns. These were the second attempt at both paths. The
-  remaining fix is a copy of the NCO output registers per product, and a
-  layout of the demodulator has not been run to show whether placement
-  buffering closes it.
-- Paths that start at a unit input carry the port's 5 ns input delay in the
-  unit runs, where at the top level they start at a register: the demodulator
-  (-3.08 ns), the discriminator (-0.47 ns) and the sequencer's peer frame into
-  the trigger queue (-0.86 ns). Their top-level slack is not measured until
-  the full synthesis completes.
-- Layout has run only for `eqr_link` and `eqr_stream`. The link was laid out
-  with the earlier floorplan settings (core utilization 40%, density 0.60,
-  macro halo 20 um). The stream's first layout with those settings stopped in
-  global routing with 150 overflows next to its macro pins, and it was run
-  again with a 40 um halo, 35% utilization and density 0.55. The other units
-  have not been laid out.
-- The second layout of `eqr_stream` routes with no DRC violation and meets
-  setup, but misses hold by up to 0.055 ns at the slow corner and 0.049 ns at
-  the fast corner, on capture data paths from `ram_sample_s5` into the data
-  inputs (`A_DIN`) of the capture SRAM macros. The flow's hold repair did not
-  fix these macro pins. This was the second attempt at the stream's layout.
-- The proof `stream_records` is bounded at depth 11, which holds one shot of
-  two tones but not a full shot queue or the wrap of its pointers.
-- The mutant table has no rows in the link or the stream. Rows leave the table
-  only when their line is gone, so the original draw's spread stands, and the
-  one row drawn this time went to the unit with the fewest rows of its class.
-- Two sequencer checker properties (`rtime_at_completion` and
-  `timeout_sets_flag_and_rtime`) look one cycle ahead and could fire falsely if
-  a reset falls between their two cycles. No run has shown it.
+- The full build does not meet setup at the slow corner before placement.
+  In `make synth` the worst slack is -7.732 ns, on 3,903 endpoints, all from
+  the front's stage-4 sample registers into the mixer products of the eight
+  tones, because each sample bit drove 459 product inputs with no buffering.
+  The front now registers one copy of the samples and of the product load
+  flags per tone (see the demodulator section of
+  `doc/microarchitecture.rst`), but the full build has not been synthesized
+  again since, so the figure above is from before that change. The other
+  miss in that run is the sequencer's trigger queue from the top-level input
+  `ts_i`, at -0.442 ns on 1,311 endpoints with the port's 5 ns input delay.
+  These were the second attempt at the mixer paths and the first at `ts_i`.
+- The block is far above the size estimate of the Eder-QRS architecture,
+  section Budgets: 1,695,666 cells in the full build, of which the
+  demodulator (NCO and mixer) takes 1,104,315 and the discriminator 314,549
+  (`make synth`).
+- Layout runs unit by unit. `eqr_link` is laid out with the current settings
+  (see the table above). The second layout of `eqr_stream` routes with no DRC
+  violation and meets setup, but misses hold by up to 0.055 ns slow and
+  0.049 ns fast at the capture SRAM data pins. Hold repair now adds 0.45 ns of
+  clock uncertainty at the SRAM clock pins, but the third layout with that
+  change has not completed, and the stream's result queues have since grown
+  from 4 to 8 entries, so the released stream has not been laid out. The
+  sequencer's layout has not completed either; during clock tree repair it
+  showed setup near -4.3 ns on paths to its unit outputs, which carry the
+  neighbour's 5 ns output delay. The front, demodulator, integrator,
+  discriminator and host have not been laid out.
+- The netlist test covers the link and sequencer netlists of their layout
+  runs and the stream netlist of `make synth` on the released RTL.
+- The mutant table has 13 of its 30 rows in the front and none in the link
+  or the stream. Rows leave only when their line is gone, and none did.
+- Two null windows whose first samples are in one ADC cycle leave the window
+  queue one per cycle, as the specification now says, but the model lets two
+  COLLISION windows leave together. No scenario has that case.
+- The specification discards frames on the ports up to the second cycle after
+  a timebase jump. The model ignores them without counting. No scenario
+  checks whether the design counts an error for, or takes, a frame in those
+  cycles.
+- The proofs run at two tones. At eight tones the record builder is checked
+  by its bound checker in simulation only.
+- Verilator 5.052 does not check a consequent joined by `||` after a
+  multi-cycle antecedent. The one property of that shape was rewritten, and
+  no other property in `rtl/sva/` has it.
 - The radix-4 Booth encoder appears twice, in the mixer and in the
   discriminator, once for each operand width.
