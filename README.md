@@ -105,7 +105,7 @@ scripts with the IHP SG13G2 PDK.
 | Proofs at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 | pass | `link_rxq`, `seq_results`, `seq_wait` and `stream_records` with its four helper groups unbounded, `stream_records_reach` covers reached | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py` |
 | Full default build synthesized | completes in about an hour | 1,695,666 cells and 23 SRAM macros, 46 minutes in Yosys | `make synth` |
-| Timing of the full build before placement, 80 MHz | no negative slack | setup -7.732 ns slow (3,903 endpoints, all into the mixer products) and +3.922 ns fast; hold -0.728 ns slow and -0.273 ns fast before hold repair | `make synth` |
+| Timing of the full build before placement, 80 MHz | no negative slack | setup -7.732 ns slow (3,903 endpoints: 2,592 mixer products, 1,311 trigger queue entries from `ts_i`) and +3.922 ns fast, before the per-tone lane copies; hold -0.728 ns slow and -0.273 ns fast before hold repair | `make synth` |
 | `m_axis_tready` slack at the slow corner, with its input delay | not negative | +5.611 ns in the full build, and no path to an SRAM pin | `make synth` |
 | Layout of `eqr_link`, default build | routed, no DRC, no negative slack at either corner | 16,221 cells, 0 router DRC violations, setup +2.25 ns slow and +5.48 ns fast, hold +0.47 ns slow and +0.19 ns fast | `make pnr` (`PNR_UNITS=eqr_link`) |
 | Layout of `eqr_stream`, default build | routed, no DRC, no negative slack at either corner | 23,533 cells and 6 two-port SRAM macros, 0 router DRC violations, setup +1.19 ns slow and +5.01 ns fast, hold -0.055 ns slow (1 endpoint) and -0.049 ns fast (3 endpoints), missed | `make pnr` (`PNR_UNITS=eqr_stream`) |
