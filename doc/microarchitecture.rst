@@ -522,7 +522,8 @@ registers with nonblocking assignments.
      - passed, 6,781 checks
      - ``feedback_latency`` passed
 
-The link netlist in this table comes from the layout run of the default build.
-That run had not synthesized the stream yet, so the stream netlist comes from
-``make synth SYN_VARIANT=eqr_stream EQR_TOP=eqr_stream``, which writes it to the
-same place.
+The link and sequencer netlists in this table come from their layout runs of
+the default build. The stream netlist comes from
+``make synth SYN_VARIANT=eqr_stream EQR_TOP=eqr_stream`` on the released RTL,
+which writes it to the same place, because the stream's last completed layout
+had 4-entry result queues.

@@ -108,13 +108,17 @@ scripts with the IHP SG13G2 PDK.
 | Timing of the full build before placement, 80 MHz | no negative slack | setup -7.732 ns slow (3,903 endpoints: 2,592 mixer products, 1,311 trigger queue entries from `ts_i`) and +3.922 ns fast, before the per-tone lane copies; hold -0.728 ns slow and -0.273 ns fast before hold repair | `make synth` |
 | `m_axis_tready` slack at the slow corner, with its input delay | not negative | +5.611 ns in the full build, and no path to an SRAM pin | `make synth` |
 | Layout of `eqr_link`, default build | routed, no DRC, no negative slack at either corner | 16,221 cells, 0 router DRC violations, setup +2.25 ns slow and +5.48 ns fast, hold +0.47 ns slow and +0.19 ns fast | `make pnr` (`PNR_UNITS=eqr_link`) |
-| Layout of `eqr_stream`, default build | routed, no DRC, no negative slack at either corner | 23,533 cells and 6 two-port SRAM macros, 0 router DRC violations, setup +1.19 ns slow and +5.01 ns fast, hold -0.055 ns slow (1 endpoint) and -0.049 ns fast (3 endpoints), missed | `make pnr` (`PNR_UNITS=eqr_stream`) |
-| Netlist of `eqr_link` and `eqr_stream` from X | every control output known after reset, one top-level scenario passes | both pass (`link_exchange`, `backpressure`) | `make netlist-test` |
+| Layout of `eqr_stream`, default build, with 4-entry result queues | routed, no DRC, no negative slack at either corner | 23,533 cells and 6 two-port SRAM macros, 0 router DRC violations, setup +1.19 ns slow and +5.01 ns fast, hold -0.055 ns slow (1 endpoint) and -0.049 ns fast (3 endpoints), missed | `make pnr` (`PNR_UNITS=eqr_stream`) |
+| Netlists of `eqr_link`, `eqr_stream` and `eqr_sequencer` from X | every control output known after reset, one top-level scenario passes | all three pass (401, 326 and 6,781 checks; `link_exchange`, `backpressure`, `feedback_latency`) | `make netlist-test` |
 
 Synthesis figures per unit and the multiplier list are in
 `doc/microarchitecture.rst`, section Synthesis results.
 
 ## Known issues
+
+The block is short of release 1.0 on timing closure and layout, as the
+first and third items say. No data corruption or hang is known, and no test
+fails outside this list.
 
 - The full build does not meet setup at the slow corner before placement.
   In `make synth` the worst slack is -7.732 ns, on 3,903 endpoints, all from
@@ -135,13 +139,14 @@ Synthesis figures per unit and the multiplier list are in
   (see the table above). The second layout of `eqr_stream` routes with no DRC
   violation and meets setup, but misses hold by up to 0.055 ns slow and
   0.049 ns fast at the capture SRAM data pins. Hold repair now adds 0.45 ns of
-  clock uncertainty at the SRAM clock pins, but the third layout with that
-  change has not completed, and the stream's result queues have since grown
-  from 4 to 8 entries, so the released stream has not been laid out. The
-  sequencer's layout has not completed either; during clock tree repair it
-  showed setup near -4.3 ns on paths to its unit outputs, which carry the
-  neighbour's 5 ns output delay. The front, demodulator, integrator,
-  discriminator and host have not been laid out.
+  clock uncertainty at the SRAM clock pins. A third layout with that change
+  was stopped in detailed routing, with no result, to free the machine, and
+  the stream's result queues have since grown from 4 to 8 entries, so the
+  released stream has not been laid out. The sequencer's layout was stopped
+  after clock tree synthesis, where repair still showed setup near -4.3 ns on
+  paths to its unit outputs, which carry the neighbour's 5 ns output delay.
+  The front, demodulator, integrator, discriminator and host have not been
+  laid out.
 - The netlist test covers the link and sequencer netlists of their layout
   runs and the stream netlist of `make synth` on the released RTL.
 - The mutant table has 13 of its 30 rows in the front and none in the link
