@@ -101,7 +101,7 @@ scripts with the IHP SG13G2 PDK.
 | Resolution, one ADC LSB of constant input, full-scale real weight over MAX_WINDOW cycles | at least 8 LSB | 8 LSB | `make tb-test` (`precision_resolution`) |
 | NCO worst spur | 80 dB below the tone | 119.9 dB below the tone | `make nco-test` |
 | Fault mix, 2,000 shots on eight tones | no hang, no lost or duplicated record, no unflagged mismatch | none of these | `make tb-test` (`fault_mix`) |
-| Line and branch coverage of the RTL, default build | 90% | 99.9% of lines (1,537 of 1,538), 98.7% of branches (540 of 547), 16 of 16 cover points | `make coverage` |
+| Line and branch coverage of the RTL, default build | 90% | 99.9% of lines (1,550 of 1,551), 98.8% of branches (558 of 565), 16 of 16 cover points | `make coverage` |
 | Proofs at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 | pass | `link_rxq`, `seq_results`, `seq_wait` and `stream_records` with its four helper groups unbounded, `stream_records_reach` covers reached | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py` |
 | Full default build synthesized | completes in about an hour | 1,695,666 cells and 23 SRAM macros, 46 minutes in Yosys | `make synth` |
@@ -135,8 +135,11 @@ fails outside this list.
   section Budgets: 1,695,666 cells in the full build, of which the
   demodulator (NCO and mixer) takes 1,104,315 and the discriminator 314,549
   (`make synth`).
-- Layout runs unit by unit. `eqr_link` is laid out with the current settings
-  (see the table above). The second layout of `eqr_stream` routes with no DRC
+- Layout runs unit by unit. The `eqr_link` figures above come from its
+  layout with the earlier floorplan settings (core utilization 40%, density
+  0.60, macro halo 20 um). Its layout with the current settings had finished
+  detailed routing but not its timing report when these figures were taken,
+  so they are not given. The second layout of `eqr_stream` routes with no DRC
   violation and meets setup, but misses hold by up to 0.055 ns slow and
   0.049 ns fast at the capture SRAM data pins. Hold repair now adds 0.45 ns of
   clock uncertainty at the SRAM clock pins. A third layout with that change
