@@ -15,6 +15,7 @@ NETLIST_DEFINES := -DEQR_NUM_TONES=8 -DEQR_MAX_WINDOW=256 -DEQR_NUM_PEERS=7
 NETLIST_SCENARIO_eqr_link := link_exchange
 NETLIST_SCENARIO_eqr_stream := backpressure
 NETLIST_SCENARIO_eqr_sequencer := feedback_latency
+NETLIST_SCENARIO_eqr_host := registers,access_after_reset
 
 netlist_file = $(NETLIST_WORK)/$(1)/results/ihp-sg13g2/eqr/$(1)/1_2_yosys.v
 
