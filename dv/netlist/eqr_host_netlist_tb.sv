@@ -637,6 +637,7 @@ module eqr_host_netlist_tb;
     check_calibration("in reset");
 
     // Release with every request input idle
+    @(negedge clk);
     rst_n = 1'b1;
     idle_inputs();
     watched_cycles = 0;
@@ -698,6 +699,8 @@ module eqr_host_netlist_tb;
     $display("netlist: eqr_host read and write with byte strobes");
     write_register(ADDR_START_PC, 32'hFFFF_FFFF);
     read_expect(ADDR_START_PC, 32'h0000_03FF);
+    write_register(ADDR_IRQ_ENABLE, 32'hFFFF_FFFF);
+    read_expect(ADDR_IRQ_ENABLE, IRQ_ALL);
     write_register(ADDR_IRQ_ENABLE, 32'hFFFF_FFC0);
     read_expect(ADDR_IRQ_ENABLE, '0);
     write_register(ADDR_PEER_ENABLE, 32'hFFFF_FFFF);
