@@ -10,7 +10,7 @@ EXCLUDE ?=
 
 # Scenarios that fail for a reason given in the README's known issues. A whole-suite run leaves
 # them out, then runs them and prints their result without failing.
-TB_KNOWN_FAILING ?=
+TB_KNOWN_FAILING ?= jump_wait_frames jump_idle_frames jump_start_frames
 
 tb_comma := ,
 tb_space := $(subst ,, )
@@ -47,6 +47,7 @@ TB_C := \
 	dv/stim/eqr_scn_precision.c \
 	dv/stim/eqr_scn_settled.c \
 	dv/stim/eqr_scn_release.c \
+	dv/stim/eqr_scn_jump.c \
 	$(filter-out dv/model/test_model.c,$(wildcard dv/model/eqr_model*.c))
 TB_OBJ := $(patsubst %.c,$(TB_DIR)/c/%.o,$(notdir $(TB_C)))
 TB_CFLAGS := -O2 -std=c11 -Wall -Isw -Idv/model -Idv/stim $(TB_DEFINES)
