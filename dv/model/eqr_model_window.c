@@ -213,8 +213,11 @@ int eqr_windows_queued(void) {
   return count;
 }
 
+static int opened(const struct window *w) { return w->status == WIN_OPEN || w->status == WIN_CLOSED; }
+
 /* Let the head of the window queue leave, and with it the window behind when both first samples are in one
-   ADC cycle. Any other window behind reaches the head in the next cycle. */
+   ADC cycle and one of the two opened. Any other window behind reaches the head in the next cycle, so of two
+   COLLISION windows of one ADC cycle the second leaves a cycle after the first. */
 static void window_queue_tick(void) {
   const struct window *leader = 0;
   FOR_WINDOWS(index) {
@@ -223,8 +226,8 @@ static void window_queue_tick(void) {
 
     /* Pair with the head that left in this cycle */
     if (leader) {
-      if (leader->paced_by_sample && w->paced_by_sample && first_adc_cycle(w) == first_adc_cycle(leader) &&
-          eqr_m.tick >= w->queue_ready && eqr_m.tick > w->arm_tick)
+      if (leader->paced_by_sample && w->paced_by_sample && (opened(leader) || opened(w)) &&
+          first_adc_cycle(w) == first_adc_cycle(leader) && eqr_m.tick >= w->queue_ready && eqr_m.tick > w->arm_tick)
         w->queue_left = eqr_m.tick;
       return;
     }

@@ -783,6 +783,53 @@ static void test_null_timing(void) {
   }
 }
 
+/* Two COLLISION windows in ADC cycle F = start + 13 + 50 + 3, inside a long window. The one at the head
+   of the window queue leaves in F + 1 and the one behind it in F + 2, whichever is armed first, so the TRIG
+   at RTIME + 3 after a WAIT on either leaves in F + 5 or F + 6. */
+struct pair_case {
+  int reversed;
+  int wait_reg;
+  int expect;
+  const char *title;
+};
+
+static const struct pair_case pair_cases[] = {
+    {0, 1, 13 + 50 + 3 + 5, "head of two COLLISION windows, armed in sample order"},
+    {0, 2, 13 + 50 + 3 + 6, "second of two COLLISION windows, armed in sample order"},
+    {1, 1, 13 + 50 + 3 + 5, "head of two COLLISION windows, armed against sample order"},
+    {1, 2, 13 + 50 + 3 + 6, "second of two COLLISION windows, armed against sample order"},
+};
+
+static void test_collision_pair_timing(void) {
+  printf("windows: two COLLISION windows of one ADC cycle leave one per cycle\n");
+  for (int c = 0; c < (int)(sizeof(pair_cases) / sizeof(pair_cases[0])); c++) {
+    const struct pair_case *pc = &pair_cases[c];
+    start_from_reset();
+    load_calibration(0);
+    apb(1, EQR_DELAY, 2 | 1u << 8, NULL);
+    apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+    run(10);
+    uint64_t early = measure_at(50, 3, 0, 32);
+    uint64_t late = measure_at(51, 0, 0, 32);
+    uint64_t program[] = {
+        setref_now(10),
+        measure_at(40, 0, 0, 64),
+        (pc->reversed ? late : early) | EQR_F_REG(1),
+        (pc->reversed ? early : late) | EQR_F_REG(2),
+        EQR_F_OP(EQR_OP_WAIT) | EQR_F_REG(pc->wait_reg) | EQR_F_TONES(1) | EQR_F_TIMEOUT_TARGET(6) | EQR_F_T(500),
+        trig_rtime(MARK_CHANNEL, 3),
+        op_word(EQR_OP_HALT),
+    };
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    int64_t start_ts = start_program(0);
+    run(300);
+    char text[160];
+    snprintf(text, sizeof(text), "%s: TRIG at RTIME + 3 at start + %d", pc->title, pc->expect);
+    check_value(trigger_on(MARK_CHANNEL) - start_ts, pc->expect, text);
+    check_value(read_status() & 3, EQR_STATE_HALTED, "program halted");
+  }
+}
+
 /* Four windows 40 cycles apart from TREF + 100, a WAITUNTIL and the fifth MEASURE */
 static void test_window_queue(void) {
   printf("sequencer: window queue entry release\n");
@@ -1286,6 +1333,7 @@ int main(void) {
   test_trigger_queue();
   test_window_queue();
   test_null_timing();
+  test_collision_pair_timing();
   test_timebase_pc();
   test_timebase_wait();
   test_timebase_at_start();
