@@ -785,19 +785,22 @@ static void test_null_timing(void) {
 
 /* Two COLLISION windows in ADC cycle F = start + 13 + 50 + 3, inside a long window. The one at the head
    of the window queue leaves in F + 1 and the one behind it in F + 2, whichever is armed first, so the TRIG
-   at RTIME + 3 after a WAIT on either leaves in F + 5 or F + 6. */
+   at RTIME + 3 after a WAIT on either leaves in F + 5 or F + 6. A third COLLISION window in F + 1 reaches
+   the head in F + 3 and leaves there, so a WAIT on it ends in a TRIG in F + 7. */
 struct pair_case {
   int reversed;
+  int third;
   int wait_reg;
   int expect;
   const char *title;
 };
 
 static const struct pair_case pair_cases[] = {
-    {0, 1, 13 + 50 + 3 + 5, "head of two COLLISION windows, armed in sample order"},
-    {0, 2, 13 + 50 + 3 + 6, "second of two COLLISION windows, armed in sample order"},
-    {1, 1, 13 + 50 + 3 + 5, "head of two COLLISION windows, armed against sample order"},
-    {1, 2, 13 + 50 + 3 + 6, "second of two COLLISION windows, armed against sample order"},
+    {0, 0, 1, 13 + 50 + 3 + 5, "head of two COLLISION windows, armed in sample order"},
+    {0, 0, 2, 13 + 50 + 3 + 6, "second of two COLLISION windows, armed in sample order"},
+    {1, 0, 1, 13 + 50 + 3 + 5, "head of two COLLISION windows, armed against sample order"},
+    {1, 0, 2, 13 + 50 + 3 + 6, "second of two COLLISION windows, armed against sample order"},
+    {0, 1, 3, 13 + 50 + 3 + 7, "COLLISION window in the ADC cycle after a COLLISION pair"},
 };
 
 static void test_collision_pair_timing(void) {
@@ -811,16 +814,19 @@ static void test_collision_pair_timing(void) {
     run(10);
     uint64_t early = measure_at(50, 3, 0, 32);
     uint64_t late = measure_at(51, 0, 0, 32);
-    uint64_t program[] = {
-        setref_now(10),
-        measure_at(40, 0, 0, 64),
-        (pc->reversed ? late : early) | EQR_F_REG(1),
-        (pc->reversed ? early : late) | EQR_F_REG(2),
-        EQR_F_OP(EQR_OP_WAIT) | EQR_F_REG(pc->wait_reg) | EQR_F_TONES(1) | EQR_F_TIMEOUT_TARGET(6) | EQR_F_T(500),
-        trig_rtime(MARK_CHANNEL, 3),
-        op_word(EQR_OP_HALT),
-    };
-    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    uint64_t program[8];
+    int count = 0;
+    program[count++] = setref_now(10);
+    program[count++] = measure_at(40, 0, 0, 64);
+    program[count++] = (pc->reversed ? late : early) | EQR_F_REG(1);
+    program[count++] = (pc->reversed ? early : late) | EQR_F_REG(2);
+    if (pc->third) program[count++] = measure_at(52, 0, 3, 32);
+    program[count] = EQR_F_OP(EQR_OP_WAIT) | EQR_F_REG(pc->wait_reg) | EQR_F_TONES(1) |
+                     EQR_F_TIMEOUT_TARGET(count + 2) | EQR_F_T(500);
+    count++;
+    program[count++] = trig_rtime(MARK_CHANNEL, 3);
+    program[count++] = op_word(EQR_OP_HALT);
+    load_words(program, count);
     int64_t start_ts = start_program(0);
     run(300);
     char text[160];
