@@ -1,6 +1,5 @@
 /* Eder-QRS window pair scenarios */
 #include <stdint.h>
-#include <stdio.h>
 
 #include "eqr_scn_lib.h"
 
