@@ -504,11 +504,14 @@ other.
 Every window takes one of the 4 entries of the window queue from the cycle
 after its MEASURE executes. A window whose first sample is on the ADC port in
 the cycle stamped F leaves the queue in cycle F + 1, whether it opens or
-retires as a COLLISION null window. A window that is already null when it
-reaches the head of the queue leaves in the first cycle in which it is at the
-head, and that is 3 cycles after its MEASURE at the earliest. Two windows whose
-first samples are in one ADC cycle leave together when one of them opens. When
-neither opens, the second leaves in the cycle after the first. A window that retires as
+retires as a COLLISION null window, unless a window armed ahead of it is
+still queued. A window never leaves before a window armed ahead of it. A window
+that is already null when it reaches the head of the queue leaves in the first
+cycle in which it is at the head, and that is 3 cycles after its MEASURE at the
+earliest. Two windows whose first samples are in one ADC cycle leave together
+when one of them opens. When neither opens, the window armed first leaves in
+F + 1 and the other in F + 2, so a null window behind such a pair whose first
+sample is in F + 1 leaves in F + 3. A window that retires as
 a null window has its null result in the result slots, and at the record
 builder, in the cycle after it leaves. An entry that leaves in cycle c can be
 taken by a MEASURE that executes in cycle c + 1. A MEASURE that finds all four
