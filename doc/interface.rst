@@ -603,8 +603,8 @@ At a timebase jump the block:
   already judged COLLISION, which keeps that cause;
 * discards every queued trigger and, if the program is running, aborts it with
   cause TIMEBASE;
-* empties every peer receive queue and makes the next frame of each enabled
-  port set its sequence base again;
+* empties every peer receive queue and restarts the sequence check of every
+  enabled port (see `Result link`_);
 * counts one timebase error.
 
 The jump is detected at the input register, so the discard and the abort take
@@ -1079,9 +1079,10 @@ reset has sequence number 0, and each frame after it the next number modulo
 Each enabled receive port checks every frame:
 
 * a bad CRC drops the frame, counts a CRC error and marks the next good frame
-  LINK_CRC;
-* the first good frame after reset, after the port is enabled or after a
-  timebase jump sets the sequence base and is not marked;
+  LINK_CRC, also when that frame sets the sequence base;
+* the first good frame taken after reset, after the port is enabled or after
+  the cycles that a timebase jump ignores sets the sequence base and is not
+  marked LOSS;
 * a good frame whose sequence number is not the last good one plus one counts
   the missing frames (1 to 15) as lost and is marked LOSS;
 * a good frame enters the port's 8-deep receive queue with its arrival time,
@@ -1092,9 +1093,9 @@ Each enabled receive port checks every frame:
 
 A frame dropped at a full queue still sets the last sequence number, so the
 frame after it counts nothing lost but carries the LOSS mark. A frame dropped
-for its CRC does not, so the next good frame also counts it as lost. The first
-good frame after reset, enable or a jump clears any mark owed by frames
-dropped before it. A frame is checked, and enters the queue, in the cycle
+for its CRC does not, so the next good frame also counts it as lost. A reset,
+an enable and the emptying of the queues at a timebase jump clear every mark
+owed, so only a bad CRC after them marks the frame that sets the base. A frame is checked, and enters the queue, in the cycle
 after it was on the port. A pop by the sequencer in that cycle or in the cycle
 the frame was on the port makes room for it in a full queue.
 
@@ -1103,10 +1104,22 @@ it was on the port.
 
 A frame is taken only when its port is enabled both in the cycle it is on the
 port and in the next one. Frames on a disabled port are ignored, and disabling
-a port empties its queue one cycle later. A timebase jump empties the queues in
-the second cycle after the jump, together with the discard of the triggers.
-Frames on the ports up to and including that cycle are discarded, and the
-first frame after it sets a new base.
+a port empties its queue one cycle later.
+
+A timebase jump empties the queues in the second cycle after the jump cycle,
+together with the discard of the triggers. A frame on a port up to and
+including the jump cycle is checked against the old base and counted as usual,
+and a program started after the jump never sees it. Frames on the ports in the
+four cycles after the jump cycle are not taken and are counted nowhere,
+because a peer's program runs until its own TIMEBASE abort in the second cycle
+after the jump, and a SEND in that cycle is on this block's port 2 cycles
+later. A further jump within those cycles starts the four cycles again.
+
+This rule assumes that every peer sees the jump in the same cycle and that its
+``link_tx`` port is wired straight to this block's receive port. With a longer
+or skewed link, a frame of an aborted peer shot can set the new base. In the
+same way, this block's own SENDs up to its TIMEBASE abort still leave, so a
+receiver must apply the same rule.
 
 Stream
 ------
@@ -1539,6 +1552,8 @@ Requests that meet
    * - A frame reaching a full receive queue and a pop of that queue
      - A pop in the cycle the frame is on the port or in the next cycle makes
        room, and the frame enters the queue.
+   * - A pop of a receive queue and its emptying at a timebase jump
+     - The queue is emptied. The frame at its head is gone either way.
    * - A peer WAIT and the disable of its peer
      - The WAIT aborts with cause PROGRAM in the first cycle in which the peer
        is disabled, up to the cycle before the next instruction executes (see
