@@ -350,3 +350,86 @@ and Q6 changed it.
      - A completed WAIT has no further effect while it is held, and the
        timeout case is stated as the exception.
      - ``tb:timebase_abort_pc``
+
+
+Review of peer frames at a timebase jump
+----------------------------------------
+
+The specification discarded every frame on a peer port up to the second cycle
+after a jump, while the link took the frames of the first two cycles after the
+jump cycle, one of them as the new sequence base. A first proposal changed the
+specification to what the link did. Its reviewer, who read only the
+requirements and the Result link and Timebase jumps sections, showed that the
+frames in those two cycles come from peer SENDs before the peers' own aborts,
+so they carry results of aborted shots into a new program's first WAIT, and
+the proposal was dropped. A second reviewer, reading the same sections and the
+abort and SEND timing, worked the rule that replaced it through eight cases.
+The rule and its fixes were written into the specification before the RTL
+and the model were changed. J1 was rejected by the first reviewer, J2 to J7
+come from the second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - J1
+     - Keeping the frames on the port in the two cycles after the jump cycle
+       hands a new program the results of shots that the jump aborted, with
+       no flag.
+     - high
+     - Frames on the ports in the four cycles after the jump cycle are not
+       taken and are counted nowhere. A peer's SEND in its own abort cycle,
+       2 cycles after the jump, is on the port 4 cycles after the jump.
+     - ``model-test``, ``tb:jump_wait_frames``, ``tb:jump_idle_frames``,
+       ``tb:jump_start_frames``
+   * - J2
+     - A peer that sees the jump later, or a link with added delay, puts an
+       aborted shot's frame on the port after the four cycles, where it sets
+       the new base unflagged.
+     - medium
+     - Not changed. The specification states that the rule assumes every peer
+       sees the jump in the same cycle and a direct link, and the README lists
+       the limit.
+     - none (a stated limit)
+   * - J3
+     - A bad CRC on the first frame after a reset, an enable or a jump is
+       followed by a good frame that sets the base unmarked, so a WAIT takes
+       the peer's second result as its first with no flag.
+     - high
+     - Reset, enable and the emptying at a jump clear the owed marks, and a
+       bad CRC taken before the base is set marks the base frame LINK_CRC.
+     - ``model-test``, ``tb:link_crc_base``
+   * - J4
+     - "No WAIT sees it" also covered frames before the jump cycle, which the
+       old program can still take, and a pop meeting the emptying had no
+       stated outcome.
+     - medium
+     - The text says only that a program started after the jump never sees a
+       frame of the jump cycle or earlier, and a row of Requests that meet
+       gives the pop and the emptying.
+     - ``tb:jump_wait_frames``, ``tb:jump_start_frames``
+   * - J5
+     - Two jumps three cycles apart gave the frame in the second jump cycle
+       both rules.
+     - medium
+     - A further jump within the four cycles starts them again.
+     - ``model-test``
+   * - J6
+     - The Timebase jumps list and the base rule repeated the count and
+       called the frames discarded and ignored in turn, and left open whether
+       an enable inside the four cycles lets a frame set the base.
+     - low
+     - The count is given once, under Result link, and the base rule names
+       the first good frame taken after the ignored cycles.
+     - ``model-test``
+   * - J7
+     - The block's own SENDs up to its TIMEBASE abort still leave, and
+       nothing told a receiver so.
+     - low
+     - The specification says that a receiver must apply the same rule.
+     - none (a statement to the user)
