@@ -47,6 +47,7 @@ TB_C := \
 	dv/stim/eqr_scn_precision.c \
 	dv/stim/eqr_scn_settled.c \
 	dv/stim/eqr_scn_release.c \
+	dv/stim/eqr_scn_trigq.c \
 	$(filter-out dv/model/test_model.c,$(wildcard dv/model/eqr_model*.c))
 TB_OBJ := $(patsubst %.c,$(TB_DIR)/c/%.o,$(notdir $(TB_C)))
 TB_CFLAGS := -O2 -std=c11 -Wall -Isw -Idv/model -Idv/stim $(TB_DEFINES)

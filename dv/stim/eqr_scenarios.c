@@ -426,6 +426,7 @@ static const struct scenario_table tables[] = {
     {eqr_precision_scenarios, &eqr_precision_scenario_count},
     {eqr_settled_scenarios, &eqr_settled_scenario_count},
     {eqr_release_scenarios, &eqr_release_scenario_count},
+    {eqr_trigq_scenarios, &eqr_trigq_scenario_count},
 };
 
 #define TABLE_COUNT ((int)(sizeof tables / sizeof tables[0]))

@@ -133,6 +133,8 @@ extern const struct scenario eqr_settled_scenarios[];
 extern const int eqr_settled_scenario_count;
 extern const struct scenario eqr_release_scenarios[];
 extern const int eqr_release_scenario_count;
+extern const struct scenario eqr_trigq_scenarios[];
+extern const int eqr_trigq_scenario_count;
 
 /* Checks and the op list */
 void check(int condition, const char *what);
