@@ -441,19 +441,26 @@ struct stall_run {
   unsigned cause;
   int left;
   int execute;
+  int stop_lead;
   const char *title;
 };
 
-/* left is the number of queued triggers that leave, execute the cycle the request is accepted in */
+/* left is the number of queued triggers that leave, execute the cycle the request is accepted in. A
+   host stop with idle(stop_lead) after the START write takes effect at TREF + stop_lead, and an abort in
+   that cycle wins over it, so the pair of stop runs shows the LATE abort of a request for E - 5 at
+   exactly E - 6 while no entry frees */
 static const struct stall_run stall_runs[] = {
-    {STALL_FIRST + 1, 0, EQR_ABORT_LATE, 1, 0, "stalled TRIG for E + 1, taken, aborts LATE at E as an entry frees"},
-    {STALL_FIRST + 1, 1, EQR_ABORT_LATE, 1, 0, "stalled MEASURE for E + 1 aborts LATE at E as an entry frees"},
-    {STALL_FIRST + 2, 0, EQR_ABORT_ORDER, 1, 0, "stalled TRIG for a taken E + 2 aborts ORDER at E"},
-    {STALL_FIRST + 2, 1, EQR_ABORT_ORDER, 1, 0, "stalled MEASURE for a taken E + 2 aborts ORDER at E"},
-    {STALL_FIRST + 16, 0, 0, TRIGQ_DEPTH, STALL_FIRST, "stalled TRIG for E + 16 is accepted at E behind the last"},
-    {STALL_FIRST + 16, 1, 0, TRIGQ_DEPTH, STALL_FIRST, "stalled MEASURE for E + 16 is accepted at E"},
-    {STALL_FIRST, 0, EQR_ABORT_LATE, 0, 0, "stalled TRIG for E aborts LATE at E - 1, discarding the leaving head"},
-    {STALL_FIRST - 5, 0, EQR_ABORT_LATE, 0, 0, "stalled TRIG for E - 5 aborts LATE with the queue still full"},
+    {STALL_FIRST + 1, 0, EQR_ABORT_LATE, 1, 0, 0, "stalled TRIG for E + 1, taken, aborts LATE at E as an entry frees"},
+    {STALL_FIRST + 1, 1, EQR_ABORT_LATE, 1, 0, 0, "stalled MEASURE for E + 1 aborts LATE at E as an entry frees"},
+    {STALL_FIRST + 2, 0, EQR_ABORT_ORDER, 1, 0, 0, "stalled TRIG for a taken E + 2 aborts ORDER at E"},
+    {STALL_FIRST + 2, 1, EQR_ABORT_ORDER, 1, 0, 0, "stalled MEASURE for a taken E + 2 aborts ORDER at E"},
+    {STALL_FIRST + 16, 0, 0, TRIGQ_DEPTH, STALL_FIRST, 0, "stalled TRIG for E + 16 is accepted at E behind the last"},
+    {STALL_FIRST + 16, 1, 0, TRIGQ_DEPTH, STALL_FIRST, 0, "stalled MEASURE for E + 16 is accepted at E"},
+    {STALL_FIRST, 0, EQR_ABORT_LATE, 0, 0, 0, "stalled TRIG for E aborts LATE at E - 1, discarding the leaving head"},
+    {STALL_FIRST - 5, 0, EQR_ABORT_LATE, 0, 0, 0, "stalled TRIG for E - 5 aborts LATE with the queue still full"},
+    {STALL_FIRST - 5, 0, 0, 0, 0, STALL_FIRST - 7, "host stop at E - 7 finds the TRIG for E - 5 still stalled"},
+    {STALL_FIRST - 5, 0, EQR_ABORT_LATE, 0, 0, STALL_FIRST - 6, "host stop at E - 6 meets the LATE abort, which wins"},
+    {STALL_FIRST - 5, 1, EQR_ABORT_LATE, 0, 0, STALL_FIRST - 6, "host stop at E - 6 meets the LATE abort of a MEASURE"},
 };
 
 #define STALL_RUNS ((int)(sizeof stall_runs / sizeof stall_runs[0]))
@@ -485,14 +492,23 @@ static void build_trigq_stall(void) {
     load_program(program, count);
 
     note(entry->title);
+    write_reg(EQR_IRQ_STATUS, 0x3Fu);
     start_program(0);
-    idle(4);
-    if (entry->cause) {
+    if (entry->stop_lead) {
+      idle(entry->stop_lead);
+      write_reg(EQR_CTRL, EQR_CTRL_STOP);
+      idle(20);
+      expect_status(entry->cause ? EQR_STATE_ABORTED : EQR_STATE_STOPPED, entry->cause, STALL_PC);
+      expect_reg(EQR_IRQ_STATUS, entry->cause ? EQR_IRQ_ABORT : EQR_IRQ_STOPPED, EQR_IRQ_ABORT | EQR_IRQ_STOPPED);
+      lates += entry->cause == EQR_ABORT_LATE;
+    } else if (entry->cause) {
+      idle(4);
       wait_halt(20000, EQR_STATE_ABORTED);
       expect_abort(entry->cause, STALL_PC);
       lates += entry->cause == EQR_ABORT_LATE;
       orders += entry->cause == EQR_ABORT_ORDER;
     } else {
+      idle(4);
       wait_halt(20000, EQR_STATE_HALTED);
       measures += entry->measure;
     }
@@ -530,7 +546,7 @@ static void finish_trigq_stall(void) {
       check_run_shot((unsigned)(readouts - 1));
     }
     int64_t mark = trigger_time(MARK_CHANNEL, STALL_MARK + run);
-    if (entry->cause) {
+    if (entry->cause || entry->stop_lead) {
       checkf(request < 0 && mark < 0, "run %d: the aborted request and everything after it never leave", run);
       continue;
     }
