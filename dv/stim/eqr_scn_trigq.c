@@ -375,11 +375,40 @@ static void sort_stream_run(void) {
   drain(20000);
 }
 
+/* Consecutive run: a full queue of one trigger per cycle from TREF + 40, and three stalled TRIGs that
+   take the entries freed at TREF + 40, 41 and 42 */
+#define CHAIN_FIRST 40
+#define CHAIN_STALLED 3
+#define CHAIN_AFTER 20
+
+static void sort_chain_run(void) {
+  uint64_t program[TRIGQ_DEPTH + CHAIN_STALLED + 6];
+  int count = 0;
+  program[count++] = ins_setref(BASE_NOW, 0);
+  for (int index = 0; index < TRIGQ_DEPTH; index++) {
+    int slot = index & 1 ? index / 2 : TRIGQ_DEPTH - 1 - index / 2;
+    program[count++] = ins_trig(BASE_TREF, (uint32_t)(CHAIN_FIRST + slot), SORT_CHANNEL, 0xC0 + slot, slot & 3);
+  }
+  for (int index = 0; index < CHAIN_STALLED; index++)
+    program[count++] = ins_trig(BASE_TREF, (uint32_t)(CHAIN_FIRST + CHAIN_AFTER + index), SORT_CHANNEL, 0xD0 + index, 0);
+  program[count++] = ins_setref(BASE_NOW, 0);
+  program[count++] = ins_waituntil(SORT_HOLD - 20);
+  program[count++] = ins_trig(BASE_TREF, SORT_HOLD, MARK_CHANNEL, SORT_MARK + 2, 0);
+  program[count++] = ins_halt();
+  load_program(program, count);
+  note("three TRIGs stalled on a full queue take the entries freed in three consecutive cycles");
+  start_program(0);
+  idle(4);
+  wait_halt(20000, EQR_STATE_HALTED);
+  drain(20000);
+}
+
 static void build_trigq_sorted(void) {
   load_calibration();
   sort_full_run(0);
   sort_full_run(1);
   sort_stream_run();
+  sort_chain_run();
   expect_counter(EQR_ERR_LATE, 0);
   expect_counter(EQR_ERR_ORDER, 0);
   expect_counter(EQR_ERR_ABORTED, 0);
@@ -425,6 +454,64 @@ static void finish_trigq_sorted(void) {
     checkf(seen == tref + stream_tail[index], "stream run: late insertion %d at TREF + %lld, expected + %d", index,
            (long long)(seen - tref), stream_tail[index]);
   }
+
+  tref = trigger_time(SORT_CHANNEL, 0xC0) - CHAIN_FIRST;
+  for (int slot = 1; slot < TRIGQ_DEPTH; slot++)
+    checkf(trigger_time(SORT_CHANNEL, 0xC0 + slot) == tref + CHAIN_FIRST + slot, "chain run: queued trigger %d on time",
+           slot);
+  for (int index = 0; index < CHAIN_STALLED; index++)
+    checkf(trigger_time(SORT_CHANNEL, 0xD0 + index) == tref + CHAIN_FIRST + CHAIN_AFTER + index,
+           "chain run: stalled TRIG %d on time", index);
+
+  /* The last stalled TRIG executes at TREF + 42 and the SETREF after it one cycle later */
+  int64_t mark = trigger_time(MARK_CHANNEL, SORT_MARK + 2);
+  checkf(mark - SORT_HOLD - 1 - tref == CHAIN_FIRST + CHAIN_STALLED - 1,
+         "chain run: last stalled TRIG executes at TREF + %lld, expected + %d", (long long)(mark - SORT_HOLD - 1 - tref),
+         CHAIN_FIRST + CHAIN_STALLED - 1);
+}
+
+/* ORDER against every position of a queue of fifteen, issued out of order */
+#define SWEEP_ENTRIES (TRIGQ_DEPTH - 1)
+#define SWEEP_FIRST 100
+#define SWEEP_SPACING 5
+#define SWEEP_PC (SWEEP_ENTRIES + 1)
+
+static void build_trigq_order_sweep(void) {
+  load_calibration();
+  for (int position = 0; position < SWEEP_ENTRIES; position++) {
+    uint64_t program[SWEEP_ENTRIES + 4];
+    int count = 0;
+    program[count++] = ins_setref(BASE_NOW, 0);
+    for (int index = 0; index < TRIGQ_DEPTH; index++) {
+      if (sort_scrambled[index] == SWEEP_ENTRIES) continue;
+      int slot = sort_scrambled[index];
+      program[count++] = ins_trig(BASE_TREF, (uint32_t)(SWEEP_FIRST + SWEEP_SPACING * slot), ORDER_CHANNEL,
+                                  16 * position + slot, 0);
+    }
+    program[count++] = ins_trig(BASE_TREF, (uint32_t)(SWEEP_FIRST + SWEEP_SPACING * position), ORDER_CHANNEL,
+                                16 * position + SWEEP_ENTRIES, 0);
+    program[count++] = ins_halt();
+    load_program(program, count);
+
+    static char titles[SWEEP_ENTRIES][64];
+    snprintf(titles[position], sizeof titles[position], "TRIG on the time of queue position %d aborts ORDER", position);
+    note(titles[position]);
+    start_program(0);
+    idle(4);
+    wait_halt(20000, EQR_STATE_ABORTED);
+    expect_abort(EQR_ABORT_ORDER, SWEEP_PC);
+    drain(20000);
+  }
+  expect_counter(EQR_ERR_ORDER, SWEEP_ENTRIES);
+  expect_counter(EQR_ERR_LATE, 0);
+  expect_counter(EQR_ERR_ABORTED, SWEEP_ENTRIES);
+  expected_records = 0;
+}
+
+static void finish_trigq_order_sweep(void) {
+  int left = 0;
+  for (int index = 0; index < seen_trigger_count(); index++) left += seen_trigger_at(index)->channel == ORDER_CHANNEL;
+  checkf(left == 0, "every abort discards the whole queue, %d triggers left", left);
 }
 
 /* Stalls on a full queue holding TREF + 40 to 55, one entry per cycle, issued out of order. The head
@@ -813,6 +900,7 @@ static void finish_trigq_top(void) {
 const struct scenario eqr_trigq_scenarios[] = {
     {"trigq_edges", build_trigq_edges, finish_trigq_edges},
     {"trigq_order", build_trigq_order, finish_trigq_order},
+    {"trigq_order_sweep", build_trigq_order_sweep, finish_trigq_order_sweep},
     {"trigq_sorted", build_trigq_sorted, finish_trigq_sorted},
     {"trigq_stall", build_trigq_stall, finish_trigq_stall},
     {"trigq_discard", build_trigq_discard, finish_trigq_discard},
