@@ -19,12 +19,20 @@
 #define DISCARD_CHANNEL 8
 #define TOP_CHANNEL 9
 #define MARK_CHANNEL 10
+#define REQUEST_CHANNEL 11
 
 /* Host timing of the bench: reset and release take 6 cycles, and every register access 2 */
 #define BENCH_FIRST_OP 6
 #define ACCESS_CYCLES 2
 
 static int scenario_tones;
+
+/* TRIG with a field check, because an oversized waveform would spill into the channel field */
+static uint64_t trig(int base, uint32_t t, int channel, int waveform, int offset) {
+  checkf(channel >= 0 && channel < 16 && waveform >= 0 && waveform < 256, "TRIG channel %d waveform %d fit their fields",
+         channel, waveform);
+  return ins_trig(base, t, channel, waveform, offset);
+}
 
 /* Load the calibration and only the kernel entries a 32-cycle window uses */
 static void load_calibration(void) {
@@ -139,11 +147,11 @@ static void build_trigq_edges(void) {
     int base = edge_base(run);
     uint32_t time = (uint32_t)(3 - edge_late(run) + (base == BASE_RTIME ? EDGE_RTIME_LAG : 0));
     uint64_t request = edge_is_measure(run) ? ins_measure(base, time, run & 3, 0, mask, TRIGQ_LENGTH)
-                                            : ins_trig(base, time, EDGE_CHANNEL, run, run & 3);
+                                            : trig(base, time, EDGE_CHANNEL, run, run & 3);
     uint64_t program[] = {
         ins_setref(BASE_NOW, 0),
         request,
-        ins_trig(BASE_TREF, EDGE_MARK_TIME, MARK_CHANNEL, EDGE_MARK + run, 0),
+        trig(BASE_TREF, EDGE_MARK_TIME, MARK_CHANNEL, EDGE_MARK + run, 0),
         ins_waituntil(EDGE_HOLD),
         ins_halt(),
     };
@@ -244,14 +252,14 @@ static void build_trigq_order(void) {
     int count = 0;
     program[count++] = ins_setref(BASE_NOW, 0);
     for (int index = 0; index < ORDER_ENTRIES; index++)
-      program[count++] = ins_trig(BASE_TREF, (uint32_t)order_queue[index], ORDER_CHANNEL, order_waveform(run, index),
+      program[count++] = trig(BASE_TREF, (uint32_t)order_queue[index], ORDER_CHANNEL, order_waveform(run, index),
                                   index & 3);
     if (entry->wait_until >= 0) program[count++] = ins_waituntil((uint32_t)entry->wait_until);
     int probe_pc = count;
     for (int probe = 0; probe < entry->probes; probe++) {
       uint32_t time = (uint32_t)entry->time[probe];
       program[count++] = entry->measure ? ins_measure(BASE_TREF, time, 0, 0, mask, TRIGQ_LENGTH)
-                                        : ins_trig(BASE_TREF, time, ORDER_CHANNEL, order_waveform(run, 8 + probe), 0);
+                                        : trig(BASE_TREF, time, ORDER_CHANNEL, order_waveform(run, 8 + probe), 0);
     }
     program[count++] = ins_waituntil(ORDER_HOLD);
     program[count++] = ins_halt();
@@ -338,11 +346,11 @@ static void sort_full_run(int run) {
   int count = 0;
   program[count++] = ins_setref(BASE_NOW, 0);
   for (int index = 0; index < TRIGQ_DEPTH; index++)
-    program[count++] = ins_trig(BASE_TREF, (uint32_t)sort_time(run, index), SORT_CHANNEL, 32 * run + index, index & 3);
-  program[count++] = ins_trig(BASE_TREF, SORT_STALLED, SORT_CHANNEL, 32 * run + TRIGQ_DEPTH, 1);
+    program[count++] = trig(BASE_TREF, (uint32_t)sort_time(run, index), SORT_CHANNEL, 32 * run + index, index & 3);
+  program[count++] = trig(BASE_TREF, SORT_STALLED, SORT_CHANNEL, 32 * run + TRIGQ_DEPTH, 1);
   program[count++] = ins_setref(BASE_NOW, 0);
   program[count++] = ins_waituntil(SORT_HOLD - 20);
-  program[count++] = ins_trig(BASE_TREF, SORT_HOLD, MARK_CHANNEL, SORT_MARK + run, 0);
+  program[count++] = trig(BASE_TREF, SORT_HOLD, MARK_CHANNEL, SORT_MARK + run, 0);
   program[count++] = ins_halt();
   load_program(program, count);
   note(run == 0 ? "sixteen TRIGs out of time order, a seventeenth stalls and takes the freed entry"
@@ -358,13 +366,13 @@ static void sort_stream_run(void) {
   int count = 0;
   program[count++] = ins_setref(BASE_NOW, 0);
   for (int index = 0; index < STREAM_EXTRA; index++)
-    program[count++] = ins_trig(BASE_TREF, (uint32_t)stream_extra[index], SORT_CHANNEL, 0x80 + index, 0);
+    program[count++] = trig(BASE_TREF, (uint32_t)stream_extra[index], SORT_CHANNEL, 0x80 + index, 0);
   for (int index = 0; index < STREAM_COUNT; index++) {
     int pc = count;
-    program[count++] = ins_trig(BASE_TREF, (uint32_t)(pc + 2), SORT_CHANNEL, 0x90 + index, index & 3);
+    program[count++] = trig(BASE_TREF, (uint32_t)(pc + 2), SORT_CHANNEL, 0x90 + index, index & 3);
   }
   for (int index = 0; index < STREAM_TAIL; index++)
-    program[count++] = ins_trig(BASE_TREF, (uint32_t)stream_tail[index], SORT_CHANNEL, 0xA0 + index, 0);
+    program[count++] = trig(BASE_TREF, (uint32_t)stream_tail[index], SORT_CHANNEL, 0xA0 + index, 0);
   program[count++] = ins_waituntil(STREAM_HOLD);
   program[count++] = ins_halt();
   load_program(program, count);
@@ -387,13 +395,13 @@ static void sort_chain_run(void) {
   program[count++] = ins_setref(BASE_NOW, 0);
   for (int index = 0; index < TRIGQ_DEPTH; index++) {
     int slot = index & 1 ? index / 2 : TRIGQ_DEPTH - 1 - index / 2;
-    program[count++] = ins_trig(BASE_TREF, (uint32_t)(CHAIN_FIRST + slot), SORT_CHANNEL, 0xC0 + slot, slot & 3);
+    program[count++] = trig(BASE_TREF, (uint32_t)(CHAIN_FIRST + slot), SORT_CHANNEL, 0xC0 + slot, slot & 3);
   }
   for (int index = 0; index < CHAIN_STALLED; index++)
-    program[count++] = ins_trig(BASE_TREF, (uint32_t)(CHAIN_FIRST + CHAIN_AFTER + index), SORT_CHANNEL, 0xD0 + index, 0);
+    program[count++] = trig(BASE_TREF, (uint32_t)(CHAIN_FIRST + CHAIN_AFTER + index), SORT_CHANNEL, 0xD0 + index, 0);
   program[count++] = ins_setref(BASE_NOW, 0);
   program[count++] = ins_waituntil(SORT_HOLD - 20);
-  program[count++] = ins_trig(BASE_TREF, SORT_HOLD, MARK_CHANNEL, SORT_MARK + 2, 0);
+  program[count++] = trig(BASE_TREF, SORT_HOLD, MARK_CHANNEL, SORT_MARK + 2, 0);
   program[count++] = ins_halt();
   load_program(program, count);
   note("three TRIGs stalled on a full queue take the entries freed in three consecutive cycles");
@@ -485,10 +493,10 @@ static void build_trigq_order_sweep(void) {
     for (int index = 0; index < TRIGQ_DEPTH; index++) {
       if (sort_scrambled[index] == SWEEP_ENTRIES) continue;
       int slot = sort_scrambled[index];
-      program[count++] = ins_trig(BASE_TREF, (uint32_t)(SWEEP_FIRST + SWEEP_SPACING * slot), ORDER_CHANNEL,
+      program[count++] = trig(BASE_TREF, (uint32_t)(SWEEP_FIRST + SWEEP_SPACING * slot), ORDER_CHANNEL,
                                   16 * position + slot, 0);
     }
-    program[count++] = ins_trig(BASE_TREF, (uint32_t)(SWEEP_FIRST + SWEEP_SPACING * position), ORDER_CHANNEL,
+    program[count++] = trig(BASE_TREF, (uint32_t)(SWEEP_FIRST + SWEEP_SPACING * position), ORDER_CHANNEL,
                                 16 * position + SWEEP_ENTRIES, 0);
     program[count++] = ins_halt();
     load_program(program, count);
@@ -567,13 +575,13 @@ static void build_trigq_stall(void) {
     int count = 0;
     program[count++] = ins_setref(BASE_NOW, 0);
     for (int index = 0; index < TRIGQ_DEPTH; index++)
-      program[count++] = ins_trig(BASE_TREF, (uint32_t)(STALL_FIRST + stall_slot(index)), STALL_CHANNEL,
-                                  32 * run + stall_slot(index), index & 3);
+      program[count++] = trig(BASE_TREF, (uint32_t)(STALL_FIRST + stall_slot(index)), STALL_CHANNEL,
+                                  16 * run + stall_slot(index), index & 3);
     program[count++] = entry->measure ? ins_measure(BASE_TREF, (uint32_t)entry->time, 2, 0, mask, TRIGQ_LENGTH)
-                                      : ins_trig(BASE_TREF, (uint32_t)entry->time, STALL_CHANNEL, 32 * run + 16, 2);
+                                      : trig(BASE_TREF, (uint32_t)entry->time, REQUEST_CHANNEL, run, 2);
     program[count++] = ins_setref(BASE_NOW, 0);
     program[count++] = ins_waituntil(STALL_MARK_TIME - 10);
-    program[count++] = ins_trig(BASE_TREF, STALL_MARK_TIME, MARK_CHANNEL, STALL_MARK + run, 0);
+    program[count++] = trig(BASE_TREF, STALL_MARK_TIME, MARK_CHANNEL, STALL_MARK + run, 0);
     program[count++] = ins_waituntil(STALL_HOLD);
     program[count++] = ins_halt();
     load_program(program, count);
@@ -612,22 +620,22 @@ static void finish_trigq_stall(void) {
   int readouts = 0;
   for (int run = 0; run < STALL_RUNS; run++) {
     const struct stall_run *entry = &stall_runs[run];
-    int64_t first = trigger_time(STALL_CHANNEL, 32 * run);
+    int64_t first = trigger_time(STALL_CHANNEL, 16 * run);
     int left = 0;
-    for (int slot = 0; slot < TRIGQ_DEPTH; slot++) left += triggers_of(STALL_CHANNEL, 32 * run + slot);
+    for (int slot = 0; slot < TRIGQ_DEPTH; slot++) left += triggers_of(STALL_CHANNEL, 16 * run + slot);
     checkf(left == entry->left, "run %d: %d queued triggers left, expected %d", run, left, entry->left);
     if (entry->left > 0) {
       /* The triggers that leave are the earliest, each on its own time */
       int64_t tref = first - STALL_FIRST;
       for (int slot = 0; slot < TRIGQ_DEPTH; slot++) {
-        int64_t seen = trigger_time(STALL_CHANNEL, 32 * run + slot);
+        int64_t seen = trigger_time(STALL_CHANNEL, 16 * run + slot);
         if (slot < entry->left)
           checkf(first >= 0 && seen == tref + STALL_FIRST + slot, "run %d: queued trigger %d at TREF + %lld", run,
                  slot, (long long)(seen - tref));
       }
     }
 
-    int64_t request = entry->measure ? -1 : trigger_time(STALL_CHANNEL, 32 * run + 16);
+    int64_t request = entry->measure ? -1 : trigger_time(REQUEST_CHANNEL, run);
     if (entry->measure && entry->cause == 0) {
       request = readout_time(readouts++);
       check_run_shot((unsigned)(readouts - 1));
@@ -695,7 +703,7 @@ static const struct jump_trigger jump_triggers[] = {
 #define JUMP_TRIGGERS ((int)(sizeof jump_triggers / sizeof jump_triggers[0]))
 
 static uint64_t jump_trig(int index) {
-  return ins_trig(BASE_TREF, (uint32_t)(JUMP_OFFSET + jump_triggers[index].after_jump), DISCARD_CHANNEL, 0x40 + index,
+  return trig(BASE_TREF, (uint32_t)(JUMP_OFFSET + jump_triggers[index].after_jump), DISCARD_CHANNEL, 0x40 + index,
                   0);
 }
 
@@ -706,11 +714,11 @@ static void build_trigq_discard(void) {
   note("host stop in the cycle the head moves out and a TRIG is inserted");
   uint64_t stop_program[] = {
       ins_setref(BASE_NOW, 0),
-      ins_trig(BASE_TREF, (uint32_t)stop_times[0], DISCARD_CHANNEL, 0, 0),
-      ins_trig(BASE_TREF, (uint32_t)stop_times[1], DISCARD_CHANNEL, 1, 0),
-      ins_trig(BASE_TREF, (uint32_t)stop_times[2], DISCARD_CHANNEL, 2, 0),
+      trig(BASE_TREF, (uint32_t)stop_times[0], DISCARD_CHANNEL, 0, 0),
+      trig(BASE_TREF, (uint32_t)stop_times[1], DISCARD_CHANNEL, 1, 0),
+      trig(BASE_TREF, (uint32_t)stop_times[2], DISCARD_CHANNEL, 2, 0),
       ins_set(FILLER_REG, 1),
-      ins_trig(BASE_TREF, (uint32_t)stop_times[3], DISCARD_CHANNEL, 3, 0),
+      trig(BASE_TREF, (uint32_t)stop_times[3], DISCARD_CHANNEL, 3, 0),
       ins_waituntil(STOP_HOLD),
       ins_halt(),
   };
@@ -751,9 +759,9 @@ static void build_trigq_discard(void) {
   abort_program[count++] = ins_setref(BASE_NOW, 0);
   for (int index = 0; index < TRIGQ_DEPTH; index++)
     abort_program[count++] =
-        ins_trig(BASE_TREF, (uint32_t)(ABORT_FIRST + stall_slot(index)), DISCARD_CHANNEL, 0x20 + stall_slot(index), 0);
+        trig(BASE_TREF, (uint32_t)(ABORT_FIRST + stall_slot(index)), DISCARD_CHANNEL, 0x20 + stall_slot(index), 0);
   abort_program[count++] = ins_waituntil(ABORT_FIRST - 1);
-  abort_program[count++] = ins_trig(BASE_TREF, ABORT_PROBE, DISCARD_CHANNEL, 0x30, 0);
+  abort_program[count++] = trig(BASE_TREF, ABORT_PROBE, DISCARD_CHANNEL, 0x30, 0);
   abort_program[count++] = ins_halt();
   load_program(abort_program, count);
   start_program(0);
@@ -838,17 +846,17 @@ static int top_late;
 static void top_run(int late) {
   uint64_t accept[] = {
       ins_waituntil(TOP_WAIT),
-      ins_trig(BASE_TREF, TOP_WAIT + 3, TOP_CHANNEL, 0, 0),
-      ins_trig(BASE_RTIME, TOP_WAIT + 4, TOP_CHANNEL, 1, 1),
-      ins_trig(BASE_NOW, TOP_WAIT + 5, TOP_CHANNEL, 2, 2),
+      trig(BASE_TREF, TOP_WAIT + 3, TOP_CHANNEL, 0, 0),
+      trig(BASE_RTIME, TOP_WAIT + 4, TOP_CHANNEL, 1, 1),
+      trig(BASE_NOW, TOP_WAIT + 5, TOP_CHANNEL, 2, 2),
       ins_halt(),
   };
   uint64_t reject[] = {
       ins_waituntil(TOP_WAIT),
-      ins_trig(BASE_TREF, TOP_WAIT + 3, TOP_CHANNEL, 0, 0),
-      ins_trig(BASE_RTIME, TOP_WAIT + 4, TOP_CHANNEL, 1, 1),
+      trig(BASE_TREF, TOP_WAIT + 3, TOP_CHANNEL, 0, 0),
+      trig(BASE_RTIME, TOP_WAIT + 4, TOP_CHANNEL, 1, 1),
       ins_set(FILLER_REG, 1),
-      ins_trig(3, TOP_WAIT + 5, TOP_CHANNEL, 3, 3),
+      trig(3, TOP_WAIT + 5, TOP_CHANNEL, 3, 3),
       ins_halt(),
   };
   const uint64_t *program = late ? reject : accept;
