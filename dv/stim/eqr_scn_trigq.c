@@ -207,8 +207,8 @@ static void finish_trigq_edges(void) {
          seen_triggers_on(READOUT_CHANNEL, -1, 0), readouts);
 }
 
-/* ORDER against every queue position. The queue holds TREF + 100 to 140 in steps of 10, issued out of
-   order, and the probes follow at PC 6 */
+/* ORDER against the head, a middle entry and the last. The queue holds TREF + 100 to 140 in steps of
+   10, issued out of order, and the probes follow at PC 6 */
 #define ORDER_ENTRIES 5
 #define ORDER_PROBES 6
 #define ORDER_HOLD 200
