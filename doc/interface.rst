@@ -208,7 +208,10 @@ samples of that cycle are missing.
 A timebase jump is any cycle whose timestamp is not the previous cycle's plus
 one, with or without ``ts_sync_i``. The first cycle after reset sets the
 reference and is not a jump. ``ts_sync_i`` is informational: a load of the
-continuing value is not a jump. What a jump does is given under `Timebase
+continuing value is not a jump. The timestamp is 48 bits wide, and 0 after
+2^48 - 1 is not a jump. Trigger and window times are not taken modulo 2^48, so
+a program must not schedule a time past 2^48 - 1 (about 40 days at 80 MHz).
+What the block does with such a time is not defined. What a jump does is given under `Timebase
 jumps`_.
 
 Triggers
