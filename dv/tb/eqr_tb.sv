@@ -355,6 +355,30 @@ module eqr_tb;
     return 1'b0;
   endfunction
 
+  // Count the names of a list that no scenario has
+  function automatic int unknown_names(string list);
+    int start = 0;
+    int missing = 0;
+    if (list == "") return 0;
+    for (int index = 0; index <= list.len(); index++) begin
+      if (index == list.len() || list[index] == ",") begin
+        string name;
+        bit found;
+        name  = list.substr(start, index - 1);
+        found = 1'b0;
+        for (int scenario = 0; scenario < eqr_scn_count(); scenario++) begin
+          if (eqr_scn_name(scenario) == name) found = 1'b1;
+        end
+        if (!found) begin
+          $display("no scenario named %s", name);
+          missing++;
+        end
+        start = index + 1;
+      end
+    end
+    return missing;
+  endfunction
+
   // Run one named scenario from reset
   task automatic run_scenario(string name, int seed, output bit passed);
     int scenario_checks;
@@ -499,6 +523,7 @@ module eqr_tb;
       if (passed) passed_count++;
       else failed_count++;
     end
+    failed_count += unknown_names(selected) + unknown_names(excluded);
     if (passed_count + failed_count == 0) begin
       $display("no scenario named %s", selected);
       failed_count = 1;
