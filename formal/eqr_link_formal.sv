@@ -6,13 +6,13 @@ module eqr_link_formal
     input logic clk,
     input logic rst_n,
 
-    input logic                                 host_link_peer_en_i,
-    input logic                                 acq_link_tb_jump_i,
-    input link_send_t                           seq_link_send_i,
-    input logic                                 seq_link_pop_i,
-    input logic                                 link_rx_valid_i,
-    input logic                    [FRAME_W-1:0] link_rx_data_i,
-    input logic                                 watch_pick_i
+    input logic                     host_link_peer_en_i,
+    input logic                     acq_link_tb_jump_i,
+    input link_send_t               seq_link_send_i,
+    input logic                     seq_link_pop_i,
+    input logic                     link_rx_valid_i,
+    input logic       [FRAME_W-1:0] link_rx_data_i,
+    input logic                     watch_pick_i
 );
 
   localparam int POS_W = $clog2(RXQ_DEPTH);
@@ -70,9 +70,9 @@ module eqr_link_formal
   end
 
   // Register the port as the spec times it
-  logic                 port_valid_q;
-  logic [  FRAME_W-1:0] port_frame_q;
-  logic [     TS_W-1:0] port_time_q;
+  logic               port_valid_q;
+  logic [FRAME_W-1:0] port_frame_q;
+  logic [   TS_W-1:0] port_time_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,6 +86,22 @@ module eqr_link_formal
     end
   end
 
+  // Mark the four check cycles that start with the emptying at a jump
+  localparam int JUMP_HISTORY = 3;
+
+  logic [JUMP_HISTORY-1:0] jump_history_q;
+  logic                    jump_window;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jump_history_q <= '0;
+    end else begin
+      jump_history_q <= {jump_history_q[JUMP_HISTORY-2:0], acq_link_tb_jump_i};
+    end
+  end
+
+  assign jump_window = acq_link_tb_jump_i || (jump_history_q != '0);
+
   // Classify the frame
   logic                 taken;
   logic                 good;
@@ -95,7 +111,6 @@ module eqr_link_formal
   logic                 pop;
   logic                 room;
   logic                 push;
-  logic                 base_known;
   logic                 mark_loss;
   logic                 mark_crc;
 
@@ -105,7 +120,7 @@ module eqr_link_formal
   logic                 loss_pending_q;
   logic [  COUNT_W-1:0] count_q;
 
-  assign taken = port_valid_q && host_link_peer_en_i;
+  assign taken = port_valid_q && host_link_peer_en_i && !jump_window;
   assign good = taken && (frame_crc(port_frame_q[15:8]) == port_frame_q[7:0]);
   assign crc_bad = taken && !good;
   assign frame_seq = port_frame_q[15:12];
@@ -113,9 +128,8 @@ module eqr_link_formal
   assign pop = seq_link_pop_i && (count_q != '0) && !flush;
   assign room = flush || pop || (count_q != QUEUE_FULL);
   assign push = good && room;
-  assign base_known = base_q && !acq_link_tb_jump_i;
-  assign mark_loss = base_known && (loss_pending_q || (frame_seq != last_seq_q + 1'b1));
-  assign mark_crc = base_known && crc_pending_q;
+  assign mark_loss = base_q && (loss_pending_q || (frame_seq != last_seq_q + 1'b1));
+  assign mark_crc = crc_pending_q;
 
   // Follow the base, pending marks and occupancy
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,7 +140,7 @@ module eqr_link_formal
       loss_pending_q <= 1'b0;
       count_q        <= '0;
     end else begin
-      if (!host_link_peer_en_i) begin
+      if (flush) begin
         base_q         <= 1'b0;
         crc_pending_q  <= 1'b0;
         loss_pending_q <= 1'b0;
@@ -140,13 +154,8 @@ module eqr_link_formal
           crc_pending_q  <= mark_crc;
           loss_pending_q <= 1'b1;
         end
-      end else begin
-        if (acq_link_tb_jump_i) begin
-          base_q <= 1'b0;
-        end
-        if (crc_bad) begin
-          crc_pending_q <= 1'b1;
-        end
+      end else if (crc_bad) begin
+        crc_pending_q <= 1'b1;
       end
 
       if (flush) begin
@@ -214,17 +223,36 @@ module eqr_link_formal
     end
   end
 
+  // Note a check cycle inside the jump window
+  logic jump_window_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jump_window_q <= 1'b0;
+    end else begin
+      jump_window_q <= jump_window;
+    end
+  end
+
   // Check the head against the reference queue
   always_comb begin
     if (rst_n) begin
       head_valid_as_occupancy : assert (head.valid == (count_q != '0));
-      frame_at_head_in_arrival_order : assert (!(watch_in_q && (watch_pos_q == '0))
+      frame_at_head_in_arrival_order :
+      assert (!(watch_in_q && (watch_pos_q == '0))
           || (head.valid && (head.arrival == watch_time_q) && (head.seq == watch_seq_q)
           && ({head.state, head.flagged} == watch_payload_q)));
-      drop_marks_next_frame : assert (!(watch_in_q && (watch_pos_q == '0))
+      drop_marks_next_frame :
+      assert (!(watch_in_q && (watch_pos_q == '0))
           || ((head.loss == watch_loss_q) && (head.crc_mark == watch_crc_q)));
-      visible_two_cycles_after_port : assert (!into_empty_q
-          || (head.valid && (head.arrival == into_empty_time_q)));
+      visible_two_cycles_after_port :
+      assert (!into_empty_q || (head.valid && (head.arrival == into_empty_time_q)));
+      jump_window_takes_nothing :
+      assert (!jump_window_q || (!head.valid
+          && (link_err.crc == '0) && (link_err.lost_frames == '0)
+          && (link_err.queue_overflow == '0) && !u_link.gen_rx.gen_port[0].base_valid_q
+          && !u_link.gen_rx.gen_port[0].crc_pending_q
+          && !u_link.gen_rx.gen_port[0].loss_pending_q));
     end
   end
 
@@ -235,18 +263,25 @@ module eqr_link_formal
 
   always_comb begin
     if (rst_n) begin
-      helper_count : assert ((u_link.gen_rx.gen_port[0].count_q == count_q)
-          && (count_q <= QUEUE_FULL));
-      helper_pointers : assert (POS_W'(u_link.gen_rx.gen_port[0].write_ptr_q
+      helper_count :
+      assert ((u_link.gen_rx.gen_port[0].count_q == count_q) && (count_q <= QUEUE_FULL));
+      helper_pointers :
+      assert (POS_W'(u_link.gen_rx.gen_port[0].write_ptr_q
           - u_link.gen_rx.gen_port[0].read_ptr_q) == POS_W'(count_q));
-      helper_port : assert ((u_link.gen_rx.gen_port[0].in_valid_q == port_valid_q)
+      helper_port :
+      assert ((u_link.gen_rx.gen_port[0].in_valid_q == port_valid_q)
           && (!port_valid_q || ((u_link.gen_rx.gen_port[0].in_frame_q == port_frame_q)
           && (u_link.gen_rx.gen_port[0].in_arrival_q == port_time_q))));
-      helper_base : assert ((u_link.gen_rx.gen_port[0].base_valid_q == base_q)
+      helper_base :
+      assert ((u_link.gen_rx.gen_port[0].base_valid_q == base_q)
           && (u_link.gen_rx.gen_port[0].crc_pending_q == crc_pending_q)
           && (u_link.gen_rx.gen_port[0].loss_pending_q == loss_pending_q)
           && (!base_q || (u_link.gen_rx.gen_port[0].last_seq_q == last_seq_q)));
-      helper_watch : assert (!watch_in_q || ((32'(watch_pos_q) < 32'(count_q))
+      helper_ignore :
+      assert (u_link.gen_rx.ignore_count_q == (jump_history_q[0] ? 2'd3
+          : jump_history_q[1] ? 2'd2 : jump_history_q[2] ? 2'd1 : 2'd0));
+      helper_watch :
+      assert (!watch_in_q || ((32'(watch_pos_q) < 32'(count_q))
           && (u_link.gen_rx.gen_port[0].entry_q[watch_index].arrival == watch_time_q)
           && (u_link.gen_rx.gen_port[0].entry_q[watch_index].seq == watch_seq_q)
           && ({u_link.gen_rx.gen_port[0].entry_q[watch_index].state,

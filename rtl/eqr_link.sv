@@ -27,6 +27,9 @@ module eqr_link
   localparam int RXQ_PTR_W = $clog2(RXQ_DEPTH);
   localparam int RXQ_COUNT_W = $clog2(RXQ_DEPTH + 1);
   localparam logic [RXQ_COUNT_W-1:0] RXQ_FULL = RXQ_DEPTH[RXQ_COUNT_W-1:0];
+  localparam int JUMP_IGNORE_CYCLES = 4;
+  localparam int IGNORE_COUNT_W = $clog2(JUMP_IGNORE_CYCLES);
+  localparam logic [IGNORE_COUNT_W-1:0] IGNORE_RELOAD = IGNORE_COUNT_W'(JUMP_IGNORE_CYCLES - 1);
 
   typedef struct packed {
     logic [LINKSEQ_W-1:0] seq;
@@ -84,6 +87,23 @@ module eqr_link
   end
 
   if (NUM_PEERS > 0) begin : gen_rx
+    logic [IGNORE_COUNT_W-1:0] ignore_count_q;
+    logic                      jump_ignore;
+
+    // Frames checked from the emptying cycle through the next three were sent by peers still
+    // running their aborted shots, so they are dropped and counted nowhere. Every jump reloads.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ignore_count_q <= '0;
+      end else if (acq_link_tb_jump_i) begin
+        ignore_count_q <= IGNORE_RELOAD;
+      end else if (ignore_count_q != '0) begin
+        ignore_count_q <= ignore_count_q - 1'b1;
+      end
+    end
+
+    assign jump_ignore = acq_link_tb_jump_i || (ignore_count_q != '0);
+
     for (genvar p = 0; p < NUM_PEERS; p++) begin : gen_port
       logic                         enable;
       logic                         in_valid_q;
@@ -104,7 +124,6 @@ module eqr_link
       logic                         crc_good;
       logic                         good;
       logic                         crc_error;
-      logic                         base_known;
       logic       [  LINKSEQ_W-1:0] gap;
       logic                         mark_loss;
       logic                         mark_crc;
@@ -132,17 +151,15 @@ module eqr_link
       end
 
       // Check CRC and sequence
-      assign take = in_valid_q && enable;
+      assign take = in_valid_q && enable && !jump_ignore;
       assign crc_good = (crc8(in_frame_q[FRAME_W-1:8]) == in_frame_q.crc);
       assign good = take && crc_good;
       assign crc_error = take && !crc_good;
-      assign base_known = base_valid_q && !acq_link_tb_jump_i;
       assign gap = in_frame_q.seq - last_seq_q - 1'b1;
-      assign mark_loss = base_known && ((gap != '0) || loss_pending_q);
-      assign mark_crc = base_known && crc_pending_q;
+      assign mark_loss = base_valid_q && ((gap != '0) || loss_pending_q);
+      assign mark_crc = crc_pending_q;
 
-      // A jump or a disable empties the queue; a frame checked in the jump cycle
-      // arrived after the jump and enters the emptied queue as the new base.
+      // Empty on a jump or a disable
       assign flush = acq_link_tb_jump_i || !enable;
       assign pop_taken = seq_link_pop_i[p] && (count_q != '0) && !flush;
       assign room = flush || pop_taken || (count_q != RXQ_FULL);
@@ -164,7 +181,7 @@ module eqr_link
           last_seq_q     <= '0;
           crc_pending_q  <= 1'b0;
           loss_pending_q <= 1'b0;
-        end else if (!enable) begin
+        end else if (flush) begin
           base_valid_q   <= 1'b0;
           crc_pending_q  <= 1'b0;
           loss_pending_q <= 1'b0;
@@ -173,13 +190,8 @@ module eqr_link
           last_seq_q     <= in_frame_q.seq;
           crc_pending_q  <= !push && mark_crc;
           loss_pending_q <= !push;
-        end else begin
-          if (acq_link_tb_jump_i) begin
-            base_valid_q <= 1'b0;
-          end
-          if (crc_error) begin
-            crc_pending_q <= 1'b1;
-          end
+        end else if (crc_error) begin
+          crc_pending_q <= 1'b1;
         end
       end
 
@@ -227,7 +239,7 @@ module eqr_link
 
       assign rx_crc_error[p] = crc_error;
       assign rx_overflow[p] = good && !room;
-      assign rx_lost[p] = (good && base_known) ? gap : '0;
+      assign rx_lost[p] = (good && base_valid_q) ? gap : '0;
       assign rxq_count[p] = count_q;
     end
   end else begin : gen_no_rx

@@ -90,6 +90,27 @@ module eqr_link_sva
     no_peer_frames :
     assert property (@(posedge clk) disable iff (!checking_q) !head[0].valid && (link_err == '0));
   end else begin : gen_peers
+    localparam int JUMP_HISTORY = 3;
+
+    logic [JUMP_HISTORY-1:0] jump_history_q;
+    logic                    jump_window;
+
+    // Mark the four check cycles that start with the emptying at a jump
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        jump_history_q <= '0;
+      end else begin
+        jump_history_q <= {jump_history_q[JUMP_HISTORY-2:0], tb_jump};
+      end
+    end
+
+    assign jump_window = tb_jump || (jump_history_q != '0);
+
+    jump_window_counts_nothing :
+    assert property (@(posedge clk) disable iff (!checking_q)
+      jump_window |=> (link_err.crc == '0) && (link_err.lost_frames == '0)
+        && (link_err.queue_overflow == '0));
+
     for (genvar p = 0; p < NUM_PEERS; p++) begin : gen_port
       logic frame_good;
 
@@ -108,13 +129,13 @@ module eqr_link_sva
       disable_empties_queue :
       assert property (@(posedge clk) disable iff (!checking_q) !peer_en[p] |=> !head[p].valid);
 
-      jump_empties_queue :
-      assert property (@(posedge clk) disable iff (!checking_q) tb_jump |=> (rxq_count[p] <= 1));
+      jump_window_takes_nothing :
+      assert property (@(posedge clk) disable iff (!checking_q) jump_window |=> (rxq_count[p] == '0));
 
       // A good frame into an empty queue is at the head two cycles after the port
       frame_fixed_latency :
       assert property (@(posedge clk) disable iff (!checking_q)
-        frame_good && peer_en[p] ##1 peer_en[p] && !tb_jump && (rxq_count[p] == '0)
+        frame_good && peer_en[p] ##1 peer_en[p] && !jump_window && (rxq_count[p] == '0)
           |=> head[p].valid && (head[p].seq == $past(
           rx_data[p][FRAME_W-1:FRAME_W-LINKSEQ_W], 2
       )) && (head[p].arrival == $past(
@@ -147,22 +168,20 @@ module eqr_link_sva
       logic                           model_flush;
       logic                           model_pop;
       logic                           model_push;
-      logic                           model_base_known;
       logic                           model_mark_loss;
       logic                           model_mark_crc;
       model_entry_t                   model_head;
 
-      assign model_taken = model_port_valid_q && peer_en[p];
+      assign model_taken = model_port_valid_q && peer_en[p] && !jump_window;
       assign model_good = model_taken && (model_port_frame_q[7:0] == crc8(
           model_port_frame_q[FRAME_W-1:8]
       ));
       assign model_flush = tb_jump || !peer_en[p];
       assign model_pop = pop[p] && (model_count_q != '0) && !model_flush;
       assign model_push = model_good && (model_flush || model_pop || (model_count_q != RXQ_FULL));
-      assign model_base_known = model_base_q && !tb_jump;
-      assign model_mark_loss = model_base_known && (model_loss_pending_q
+      assign model_mark_loss = model_base_q && (model_loss_pending_q
           || (model_port_frame_q[15:12] != model_last_seq_q + 1'b1));
-      assign model_mark_crc = model_base_known && model_crc_pending_q;
+      assign model_mark_crc = model_crc_pending_q;
       assign model_head = model_entry_q[model_read_q];
 
       // Follow frames from the port into the reference queue
@@ -182,7 +201,7 @@ module eqr_link_sva
           model_port_frame_q <= rx_data[p];
           model_port_time_q  <= ts;
 
-          if (!peer_en[p]) begin
+          if (model_flush) begin
             model_base_q         <= 1'b0;
             model_crc_pending_q  <= 1'b0;
             model_loss_pending_q <= 1'b0;
@@ -191,13 +210,8 @@ module eqr_link_sva
             model_last_seq_q     <= model_port_frame_q[15:12];
             model_crc_pending_q  <= !model_push && model_mark_crc;
             model_loss_pending_q <= !model_push;
-          end else begin
-            if (tb_jump) begin
-              model_base_q <= 1'b0;
-            end
-            if (model_taken) begin
-              model_crc_pending_q <= 1'b1;
-            end
+          end else if (model_taken) begin
+            model_crc_pending_q <= 1'b1;
           end
 
           if (model_push) begin
@@ -314,6 +328,10 @@ module eqr_link_sva
         (base_valid == model_base_q) && (crc_pending == model_crc_pending_q)
           && (loss_pending == model_loss_pending_q) && (!model_base_q || (last_seq == model_last_seq_q)));
 
+      jump_window_keeps_base_clear :
+      assert property (@(posedge clk) disable iff (!checking_q)
+        jump_window |=> !base_valid && !crc_pending && !loss_pending);
+
       helper_watch :
       assert property (@(posedge clk) disable iff (!checking_q) entry_matches == '1);
 
@@ -325,6 +343,14 @@ module eqr_link_sva
 
       loss_mark_at_head :
       cover property (@(posedge clk) disable iff (!checking_q) head[p].valid && head[p].loss);
+
+      crc_mark_on_base :
+      cover property (@(posedge clk) disable iff (!checking_q)
+        model_push && !model_base_q && model_mark_crc);
+
+      frame_in_jump_window :
+      cover property (@(posedge clk) disable iff (!checking_q)
+        model_port_valid_q && peer_en[p] && jump_window);
     end
   end
 
