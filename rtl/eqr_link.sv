@@ -90,8 +90,8 @@ module eqr_link
     logic [IGNORE_COUNT_W-1:0] ignore_count_q;
     logic                      jump_ignore;
 
-    // Frames checked from the emptying cycle through the next three were sent by peers still
-    // running their aborted shots, so they are dropped and counted nowhere. Every jump reloads.
+    // Drop frames checked in the emptying cycle at a jump and the three cycles after it, uncounted,
+    // because a peer can still send them from its aborted shot. Every jump restarts the count.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ignore_count_q <= '0;
