@@ -4,13 +4,15 @@
 
 #include "eqr_model.h"
 
-/* Last tick whose frames a timebase jump discards, and the tick it empties the queues */
-static int64_t quiet_until;
-static int64_t empty_tick;
+/* Ticks whose frames a timebase jump ignores, and the ticks it empties the queues in */
+static int64_t ignore_from;
+static int64_t ignore_until;
+static int64_t empty_tick[4];
 
 void eqr_link_reset(void) {
-  quiet_until = -1000;
-  empty_tick = -1000;
+  ignore_from = -999;
+  ignore_until = -1000;
+  for (int index = 0; index < 4; index++) empty_tick[index] = -1000;
   eqr_m.tx_seq = 0;
   eqr_m.frame_out_count = 0;
   memset(eqr_m.rx, 0, sizeof(eqr_m.rx));
@@ -52,9 +54,11 @@ void eqr_link_enable(uint32_t old_mask, uint32_t new_mask) {
   }
 }
 
+/* A jump inside the ignored ticks stretches them. Jumps up to two ticks apart each keep their own emptying. */
 void eqr_link_timebase(void) {
-  quiet_until = eqr_m.tick + 2;
-  empty_tick = eqr_m.tick + 2;
+  if (eqr_m.tick > ignore_until) ignore_from = eqr_m.tick + 1;
+  ignore_until = eqr_m.tick + 4;
+  empty_tick[(eqr_m.tick + 2) & 3] = eqr_m.tick + 2;
 }
 
 /* Check a frame held from the previous cycle; its counters step one cycle later */
@@ -74,7 +78,6 @@ static void receive(int peer, int data, int64_t arrival) {
   /* Check sequence */
   if (!port->based) {
     port->based = 1;
-    port->pending_marks = 0;
   } else if (seq != ((port->last_seq + 1) & 15)) {
     unsigned lost = (unsigned)((seq - port->last_seq - 1) & 15);
     eqr_event(count_tick, ERR_LOST_FRAMES, lost, IRQ_ERROR, 1);
@@ -108,10 +111,11 @@ void eqr_link_rx(const int *rx_valid, const int *rx_data) {
     if (port->held && enabled) receive(p, port->held_data, port->held_ts);
     port->held = 0;
 
-    if (eqr_m.tick == empty_tick) clear_port(port);
+    if (eqr_m.tick == empty_tick[eqr_m.tick & 3]) clear_port(port);
 
     /* Hold a new frame for one cycle */
-    if (eqr_m.tick > quiet_until && enabled && rx_valid[p]) {
+    int ignored = eqr_m.tick >= ignore_from && eqr_m.tick <= ignore_until;
+    if (!ignored && enabled && rx_valid[p]) {
       port->held = 1;
       port->held_data = rx_data[p] & 0xFFFF;
       port->held_ts = eqr_m.ts;

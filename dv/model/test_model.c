@@ -1301,6 +1301,185 @@ static void test_peer_disable(void) {
   }
 }
 
+/* Receive checks around a timebase jump */
+#define LINK_JUMP_TS 5000
+#define LINK_SPAN 16
+#define BAD_CRC(frame) ((frame) ^ 1)
+
+static uint32_t read_counter(int index) {
+  uint32_t count;
+  apb(0, (int)EQR_ERR(index), 0, &count);
+  return count;
+}
+
+/* Put data[i] on port 0 at J + first + i (none when negative), jumping at J and at J + second when
+   second is not zero, and keep the port after every tick */
+static void play_jump(const int *data, int first, int last, int second, struct rx_port *after) {
+  for (int rel = first; rel <= last; rel++) {
+    if (rel == 0) bench_ts = LINK_JUMP_TS;
+    if (second && rel == second) bench_ts += 100;
+    if (data[rel - first] >= 0) {
+      frames_on_port[0] = 1;
+      frame_data[0] = data[rel - first];
+    }
+    run(1);
+    after[rel - first] = *eqr_link_port(0);
+  }
+}
+
+static void link_from_reset(void) {
+  start_from_reset();
+  apb(1, EQR_PEER_ENABLE, 1, NULL);
+  run(2);
+}
+
+static void test_link_jump(void) {
+  if (NUM_PEERS == 0) return;
+  printf("link: frames from J - 4 to J + 6 around a timebase jump\n");
+  struct rx_port after[LINK_SPAN];
+
+  /* Frame at J skips two numbers, J + 1 to J + 4 carry a bad CRC and gaps, J + 5 and J + 6 run on */
+  link_from_reset();
+  const int skipping[] = {eqr_frame(1, 0, 0), eqr_frame(2, 0, 0), eqr_frame(3, 0, 0), eqr_frame(4, 0, 0),
+                          eqr_frame(7, 1, 0), BAD_CRC(eqr_frame(8, 0, 0)), eqr_frame(14, 0, 0),
+                          eqr_frame(3, 0, 0), BAD_CRC(eqr_frame(4, 0, 0)), eqr_frame(12, 2, 0),
+                          eqr_frame(13, 1, 0)};
+  play_jump(skipping, -4, 6, 0, after);
+  run(4);
+  check_value(after[4].count, 4, "frames up to J - 1 queued at J");
+  check(after[5].count == 5 && after[5].queue[4].seq == 7 && after[5].queue[4].marks == MARK_LOSS,
+        "frame at J checked against the old base at J + 1, marked LOSS");
+  check_value(after[6].count, 0, "queue emptied at J + 2");
+  check(after[9].count == 0 && !after[9].based, "nothing taken from J + 1 to J + 4");
+  check(after[10].count == 1 && after[10].queue[0].seq == 12 && after[10].queue[0].marks == 0,
+        "frame at J + 5 sets the base unmarked");
+  struct rx_port *port = eqr_link_port(0);
+  check(port->count == 2 && port->queue[1].seq == 13 && port->queue[1].marks == 0, "frame at J + 6 follows on");
+  check_value(read_counter(EQR_ERR_LOST_FRAMES), 2, "frames lost before the frame at J counted");
+  check_value(read_counter(EQR_ERR_CRC), 0, "bad CRC in the ignored cycles not counted");
+  check_value(read_counter(EQR_ERR_TIMEBASE), 1, "timebase errors");
+
+  /* Bad CRC at J: counted, and its mark goes with the emptying */
+  link_from_reset();
+  const int crc_at_jump[] = {eqr_frame(1, 0, 0), eqr_frame(2, 0, 0), eqr_frame(3, 0, 0), eqr_frame(4, 0, 0),
+                             BAD_CRC(eqr_frame(5, 0, 0)), BAD_CRC(eqr_frame(6, 0, 0)), -1, eqr_frame(6, 0, 0),
+                             BAD_CRC(eqr_frame(9, 0, 0)), eqr_frame(9, 1, 0), eqr_frame(10, 1, 0)};
+  play_jump(crc_at_jump, -4, 6, 0, after);
+  run(4);
+  check(after[5].count == 4 && (after[5].pending_marks & MARK_CRC), "bad CRC at J owes a mark at J + 1");
+  check(after[6].count == 0 && after[6].pending_marks == 0, "emptying at J + 2 clears the mark owed");
+  check(after[10].count == 1 && after[10].queue[0].seq == 9 && after[10].queue[0].marks == 0,
+        "frame at J + 5 sets the base unmarked");
+  check_value(read_counter(EQR_ERR_CRC), 1, "bad CRC at J counted, J + 1 and J + 4 not");
+  check_value(read_counter(EQR_ERR_LOST_FRAMES), 0, "no frame lost");
+
+  /* Second jump at J + 3 stretches the ignored cycles to J + 7 */
+  link_from_reset();
+  int twice[12];
+  for (int rel = -2; rel <= 9; rel++) twice[rel + 2] = eqr_frame(rel + 4, 0, 0);
+  twice[2 + 3] = eqr_frame(0, 1, 0);
+  twice[2 + 6] = BAD_CRC(eqr_frame(1, 0, 0));
+  twice[2 + 8] = eqr_frame(11, 2, 0);
+  twice[2 + 9] = eqr_frame(12, 2, 0);
+  play_jump(twice, -2, 9, 3, after);
+  run(4);
+  check_value(after[2 + 1].count, 3, "frame at J queued at J + 1");
+  check_value(after[2 + 2].count, 0, "first emptying at J + 2");
+  check(after[2 + 7].count == 0 && !after[2 + 7].based, "nothing taken from J + 1 to J + 7");
+  check(after[2 + 9].count == 1 && after[2 + 9].queue[0].seq == 11 && after[2 + 9].queue[0].marks == 0,
+        "frame at J + 8 sets the base unmarked");
+  check_value(eqr_link_port(0)->count, 2, "frame at J + 9 follows on");
+  check_value(read_counter(EQR_ERR_TIMEBASE), 2, "timebase errors");
+  check_value(read_counter(EQR_ERR_CRC), 0, "no CRC error counted");
+  check_value(read_counter(EQR_ERR_LOST_FRAMES), 0, "no frame lost");
+}
+
+/* Peer WAIT on port 0 for one expected number, each outcome on its own channel */
+#define PEER_CLEAR_CHANNEL 11
+#define PEER_EXCITED_CHANNEL 10
+#define PEER_FLAGGED_CHANNEL 9
+#define PEER_TIMEOUT_CHANNEL 12
+
+static void load_peer_wait(int expected) {
+  uint64_t program[] = {
+      set_reg(2, expected),
+      EQR_F_OP(EQR_OP_WAIT) | EQR_F_PEER_MODE(1) | EQR_F_REG(2) | EQR_F_TIMEOUT_TARGET(9) | EQR_F_T(40),
+      EQR_F_OP(EQR_OP_BRANCH) | EQR_F_MASK(1) | EQR_F_VALUE(1) | EQR_F_POLICY_TARGET(7) | EQR_F_TAKEN_TARGET(5),
+      trig_rtime(PEER_CLEAR_CHANNEL, 6),
+      op_word(EQR_OP_HALT),
+      trig_rtime(PEER_EXCITED_CHANNEL, 6),
+      op_word(EQR_OP_HALT),
+      trig_rtime(PEER_FLAGGED_CHANNEL, 6),
+      op_word(EQR_OP_HALT),
+      trig_rtime(PEER_TIMEOUT_CHANNEL, 6),
+      op_word(EQR_OP_HALT),
+  };
+  load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+}
+
+/* Start the WAIT, put the frames on port 0 one a cycle and return the channel of its outcome */
+static int peer_wait_outcome(const int *data, int count) {
+  int64_t ts;
+  int channel, waveform, offset, outcome = -1;
+  while (eqr_model_pop_trigger(&ts, &channel, &waveform, &offset)) continue;
+  start_program(0);
+  for (int index = 0; index < count; index++) send_peer(data[index]);
+  run(60);
+  while (eqr_model_pop_trigger(&ts, &channel, &waveform, &offset))
+    if (channel >= PEER_FLAGGED_CHANNEL && channel <= PEER_TIMEOUT_CHANNEL && outcome < 0) outcome = channel;
+  return outcome;
+}
+
+static void test_link_crc_base(void) {
+  if (NUM_PEERS == 0) return;
+  printf("link: bad CRC before the base marks the base frame LINK_CRC\n");
+  const int crc_then_base[] = {BAD_CRC(eqr_frame(4, 1, 0)), eqr_frame(5, 1, 0)};
+
+  /* After reset */
+  link_from_reset();
+  load_peer_wait(5);
+  check_value(peer_wait_outcome(crc_then_base, 2), PEER_FLAGGED_CHANNEL, "after reset: base frame flagged");
+  check_value(read_counter(EQR_ERR_CRC), 1, "after reset: CRC error counted");
+  check_value(read_counter(EQR_ERR_LOST_FRAMES), 0, "after reset: nothing lost");
+
+  /* A good base frame without a CRC error before it stays clean */
+  link_from_reset();
+  load_peer_wait(5);
+  check_value(peer_wait_outcome(&crc_then_base[1], 1), PEER_EXCITED_CHANNEL, "after reset: clean base frame");
+
+  /* An enable clears the mark owed, and a bad CRC after it marks the new base */
+  link_from_reset();
+  load_peer_wait(5);
+  send_peer(eqr_frame(2, 0, 0));
+  send_peer(BAD_CRC(eqr_frame(3, 0, 0)));
+  run(2);
+  check(eqr_link_port(0)->based && (eqr_link_port(0)->pending_marks & MARK_CRC), "mark owed before the disable");
+  apb(1, EQR_PEER_ENABLE, 0, NULL);
+  run(2);
+  apb(1, EQR_PEER_ENABLE, 1, NULL);
+  run(2);
+  check_value(peer_wait_outcome(&crc_then_base[1], 1), PEER_EXCITED_CHANNEL, "after enable: mark owed cleared");
+  apb(1, EQR_PEER_ENABLE, 0, NULL);
+  run(2);
+  apb(1, EQR_PEER_ENABLE, 1, NULL);
+  run(2);
+  check_value(peer_wait_outcome(crc_then_base, 2), PEER_FLAGGED_CHANNEL, "after enable: base frame flagged");
+  check_value(read_counter(EQR_ERR_CRC), 2, "after enable: CRC errors counted");
+  check_value(read_counter(EQR_ERR_LOST_FRAMES), 0, "after enable: nothing lost");
+
+  /* After a jump: a bad CRC in the ignored cycles is not counted, the first one after them is */
+  link_from_reset();
+  load_peer_wait(5);
+  struct rx_port after[LINK_SPAN];
+  const int around[] = {eqr_frame(9, 0, 0), eqr_frame(10, 0, 0), eqr_frame(11, 0, 0),
+                        BAD_CRC(eqr_frame(12, 0, 0)), eqr_frame(12, 1, 0), eqr_frame(13, 1, 0),
+                        BAD_CRC(eqr_frame(14, 0, 0)), -1, -1, -1, -1};
+  play_jump(around, -2, 8, 0, after);
+  check_value(peer_wait_outcome(crc_then_base, 2), PEER_FLAGGED_CHANNEL, "after a jump: base frame flagged");
+  check_value(read_counter(EQR_ERR_CRC), 1, "after a jump: only the CRC error after the ignored cycles counted");
+  check_value(read_counter(EQR_ERR_LOST_FRAMES), 0, "after a jump: nothing lost");
+}
+
 static void test_registers(void) {
   printf("registers: read-back and bus errors\n");
   start_from_reset();
@@ -1335,6 +1514,8 @@ int main(void) {
   test_resolution();
   test_link();
   test_peer_disable();
+  test_link_jump();
+  test_link_crc_base();
   test_wait_timing();
   test_trigger_queue();
   test_window_queue();
