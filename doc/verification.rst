@@ -144,6 +144,35 @@ on record order, counters or program outcome.
        stalled MEASURE behind them executes 2 cycles after that ADC cycle, and
        a WAIT on the COLLISION window that starts one cycle later completes in
        the next cycle, which a SETREF on ``now`` and a TRIG show
+   * - ``collision_twins``, ``collision_chain``
+     - Two COLLISION windows start in one ADC cycle, armed in and against
+       sample order, inside a long window and in its last ADC cycle. The one
+       armed first leaves the window queue a cycle before the other, and a
+       third COLLISION window one ADC cycle later leaves a cycle after them
+   * - ``trigq_edges``, ``trigq_order``, ``trigq_order_sweep``
+     - TRIG and MEASURE at ``now + 2`` and ``now + 1`` on every time base,
+       and ORDER against every queue position with times one cycle either side
+       accepted
+   * - ``trigq_sorted``, ``trigq_stall``
+     - Sixteen triggers issued in scrambled and falling time order leave in
+       time order, a stalled TRIG takes a freed entry in the next cycle, and
+       a stalled TRIG aborts LATE in the cycle stamped ``t_trig - 1``
+   * - ``trigq_discard``
+     - A host stop, an ORDER abort and a timebase jump in the cycle a trigger
+       moves to the output register and another is inserted
+   * - ``trigq_top_accept``, ``trigq_top_late``
+     - Triggers at the top of the 48-bit timestamp range, started there from
+       reset
+   * - ``jump_wait_frames``, ``jump_idle_frames``, ``jump_start_frames``
+     - Peer frames on every cycle from 4 before to 6 after a forward or
+       backward jump, with a peer WAIT across the jump, with the program
+       halted or in a WAITUNTIL, and with a program started right after the
+       jump. A frame of the jump cycle is checked and counted, frames in the
+       next four cycles are not, and the first frame after them sets the base
+   * - ``link_crc_base``
+     - A bad CRC before the base frame after reset, after an enable and after
+       a jump marks the base frame LINK_CRC, so the peer WAIT takes its flag
+       policy
 
 Coverage
 --------
@@ -191,9 +220,9 @@ times out or stays undecided is a failure.
        drops, a good frame at the head 2 cycles after the port. SVA
        counterparts in ``eqr_link_sva``: ``head_valid_as_occupancy``,
        ``frame_at_head_in_arrival_order``, ``drop_marks_next_frame``,
-       ``visible_two_cycles_after_port`` and the invariants ``helper_count``,
-       ``helper_pointers``, ``helper_port``, ``helper_base`` and
-       ``helper_watch``
+       ``visible_two_cycles_after_port``, ``jump_window_takes_nothing`` and
+       the invariants ``helper_count``, ``helper_pointers``, ``helper_port``,
+       ``helper_base``, ``helper_watch`` and ``helper_ignore``
      - smtbmc yices, k-induction
      - unbounded, passes
    * - ``seq_results``

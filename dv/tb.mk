@@ -10,7 +10,7 @@ EXCLUDE ?=
 
 # Scenarios that fail for a reason given in the README's known issues. A whole-suite run leaves
 # them out, then runs them and prints their result without failing.
-TB_KNOWN_FAILING ?= jump_wait_frames jump_idle_frames jump_start_frames link_crc_base
+TB_KNOWN_FAILING ?=
 
 tb_comma := ,
 tb_space := $(subst ,, )

@@ -106,6 +106,11 @@ module eqr_link_sva
 
     assign jump_window = tb_jump || (jump_history_q != '0);
 
+    helper_ignore :
+    assert property (@(posedge clk) disable iff (!checking_q)
+      eqr_link.gen_rx.ignore_count_q == (jump_history_q[0] ? 2'd3
+        : jump_history_q[1] ? 2'd2 : jump_history_q[2] ? 2'd1 : 2'd0));
+
     jump_window_counts_nothing :
     assert property (@(posedge clk) disable iff (!checking_q)
       jump_window |=> (link_err.crc == '0) && (link_err.lost_frames == '0)
