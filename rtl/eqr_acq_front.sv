@@ -43,6 +43,9 @@ module eqr_acq_front
 );
 
   localparam int X_W = ADC_W + 1;
+  localparam int PARTS = 2;
+  localparam int PART_I = 0;
+  localparam int PART_Q = 1;
   localparam int CORR_PROD_W = X_W + COEF_W;
   localparam int SUM_W = CORR_PROD_W + 2;
   localparam int ROUND_SHIFT = COEF_W - 2 - CS_FRAC;
@@ -108,25 +111,78 @@ module eqr_acq_front
   // Register the ports
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_s1      <= 1'b0;
-      adc_valid_s1 <= 1'b0;
-      adc_i_s1     <= '0;
-      adc_q_s1     <= '0;
-      adc_ovr_s1   <= '0;
-      ts_s1        <= '0;
-      ts_sync_s1   <= 1'b0;
+      adc_i_s1   <= '0;
+      adc_q_s1   <= '0;
+      adc_ovr_s1 <= '0;
+      ts_s1      <= '0;
+      ts_sync_s1 <= 1'b0;
     end else begin
-      live_s1      <= 1'b1;
-      adc_valid_s1 <= adc_valid_i;
-      adc_i_s1     <= adc_i_i;
-      adc_q_s1     <= adc_q_i;
-      adc_ovr_s1   <= adc_ovr_i;
-      ts_s1        <= ts_i;
-      ts_sync_s1   <= ts_sync_i;
+      adc_i_s1   <= adc_i_i;
+      adc_q_s1   <= adc_q_i;
+      adc_ovr_s1 <= adc_ovr_i;
+      ts_s1      <= ts_i;
+      ts_sync_s1 <= ts_sync_i;
     end
   end
 
   assign acq_demod_ts_s1_o = ts_s1;
+
+  // Register the stage enables and the sample valid
+  // Single copies reached up to 650 register bits of the correction and capture lanes. The control
+  // and each lane take their own copies, which load exactly like the originals, and each lane
+  // chains its own enables down the pipeline. The keep attribute stops synthesis from merging the
+  // copies with each other or with the originals.
+  logic                        live_ctrl_s1;
+  logic [LANES-1:0]            live_lane_s1;
+  logic [LANES-1:0]            adc_valid_lane_s1;
+  logic [LANES-1:0][PARTS-1:0] live_lane_s2;
+  logic [LANES-1:0]            live_lane_s3;
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_s1      <= 1'b0;
+      live_ctrl_s1 <= 1'b0;
+      adc_valid_s1 <= 1'b0;
+    end else begin
+      live_s1      <= 1'b1;
+      live_ctrl_s1 <= 1'b1;
+      adc_valid_s1 <= adc_valid_i;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_live
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        live_lane_s1[lane]      <= 1'b0;
+        adc_valid_lane_s1[lane] <= 1'b0;
+      end else begin
+        live_lane_s1[lane]      <= 1'b1;
+        adc_valid_lane_s1[lane] <= adc_valid_i;
+      end
+    end
+
+    for (genvar part = 0; part < PARTS; part++) begin : g_part
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          live_lane_s2[lane][part] <= 1'b0;
+        end else if (live_lane_s1[lane]) begin
+          live_lane_s2[lane][part] <= 1'b1;
+        end
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        live_lane_s3[lane] <= 1'b0;
+      end else if (live_lane_s2[lane][PART_I]) begin
+        live_lane_s3[lane] <= 1'b1;
+      end
+    end
+  end
 
   // Check timebase continuity
   assign tb_jump_s1 = live_s1 && ts_reference_q && (ts_s1 != ts_expect_q);
@@ -174,19 +230,23 @@ module eqr_acq_front
     if (!rst_n) begin
       live_s2 <= 1'b0;
       ctrl_s2 <= '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        corr_xi_s2[lane] <= '0;
-        corr_xq_s2[lane] <= '0;
-      end
-    end else if (live_s1) begin
+    end else if (live_ctrl_s1) begin
       live_s2                    <= 1'b1;
       ctrl_s2                    <= win_ctrl_s1;
       ctrl_s2.lo_flags.gap       <= !adc_valid_s1 && (win_ctrl_s1.lo_mask != '0);
       ctrl_s2.hi_flags.gap       <= !adc_valid_s1 && (win_ctrl_s1.hi_mask != '0);
       ctrl_s2.lo_flags.overrange <= adc_valid_s1 && ((adc_ovr_s1 & win_ctrl_s1.lo_mask) != '0);
       ctrl_s2.hi_flags.overrange <= adc_valid_s1 && ((adc_ovr_s1 & win_ctrl_s1.hi_mask) != '0);
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (adc_valid_s1) begin
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_offset
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        corr_xi_s2[lane] <= '0;
+        corr_xq_s2[lane] <= '0;
+      end else if (live_lane_s1[lane]) begin
+        if (adc_valid_lane_s1[lane]) begin
           corr_xi_s2[lane] <= X_W'(signed'(adc_i_s1[lane])) - X_W'(cfg_front_i.dc_i);
           corr_xq_s2[lane] <= X_W'(signed'(adc_q_s1[lane])) - X_W'(cfg_front_i.dc_q);
         end else begin
@@ -202,18 +262,28 @@ module eqr_acq_front
     if (!rst_n) begin
       live_s3 <= 1'b0;
       ctrl_s3 <= '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        corr_ii_s3[lane] <= '0;
-        corr_iq_s3[lane] <= '0;
-        corr_qi_s3[lane] <= '0;
-        corr_qq_s3[lane] <= '0;
-      end
     end else if (live_s2) begin
       live_s3 <= 1'b1;
       ctrl_s3 <= ctrl_s2;
-      for (int lane = 0; lane < LANES; lane++) begin
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_matrix
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        corr_ii_s3[lane] <= '0;
+        corr_iq_s3[lane] <= '0;
+      end else if (live_lane_s2[lane][PART_I]) begin
         corr_ii_s3[lane] <= cfg_front_i.m00 * corr_xi_s2[lane];
         corr_iq_s3[lane] <= cfg_front_i.m01 * corr_xq_s2[lane];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        corr_qi_s3[lane] <= '0;
+        corr_qq_s3[lane] <= '0;
+      end else if (live_lane_s2[lane][PART_Q]) begin
         corr_qi_s3[lane] <= cfg_front_i.m10 * corr_xi_s2[lane];
         corr_qq_s3[lane] <= cfg_front_i.m11 * corr_xq_s2[lane];
       end
@@ -286,13 +356,41 @@ module eqr_acq_front
   // Delay raw samples for capture. A missing sample is kept as zero with its overrange bit cleared.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tap_s2 <= '0;
-    end else if (live_s1) begin
+      tap_s2.lo <= '0;
+      tap_s2.hi <= '0;
+    end else if (live_ctrl_s1) begin
       tap_s2.lo <= win_cap_lo_s1;
       tap_s2.hi <= win_cap_hi_s1;
-      for (int lane = 0; lane < LANES; lane++) begin
-        tap_s2.sample[lane].missing <= !adc_valid_s1;
-        if (adc_valid_s1) begin
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_s3.lo <= '0;
+      tap_s3.hi <= '0;
+    end else if (live_s2) begin
+      tap_s3.lo <= tap_s2.lo;
+      tap_s3.hi <= tap_s2.hi;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_s4.lo <= '0;
+      tap_s4.hi <= '0;
+    end else if (live_s3) begin
+      tap_s4.lo <= tap_s3.lo;
+      tap_s4.hi <= tap_s3.hi;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_tap
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tap_s2.sample[lane] <= '0;
+      end else if (live_lane_s1[lane]) begin
+        tap_s2.sample[lane].missing <= !adc_valid_lane_s1[lane];
+        if (adc_valid_lane_s1[lane]) begin
           tap_s2.sample[lane].overrange <= adc_ovr_s1[lane];
           tap_s2.sample[lane].q         <= adc_q_s1[lane];
           tap_s2.sample[lane].i         <= adc_i_s1[lane];
@@ -303,21 +401,33 @@ module eqr_acq_front
         end
       end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_s3 <= '0;
-    end else if (live_s2) begin
-      tap_s3 <= tap_s2;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tap_s3.sample[lane].missing   <= 1'b0;
+        tap_s3.sample[lane].overrange <= 1'b0;
+        tap_s3.sample[lane].i         <= '0;
+      end else if (live_lane_s2[lane][PART_I]) begin
+        tap_s3.sample[lane].missing   <= tap_s2.sample[lane].missing;
+        tap_s3.sample[lane].overrange <= tap_s2.sample[lane].overrange;
+        tap_s3.sample[lane].i         <= tap_s2.sample[lane].i;
+      end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_s4 <= '0;
-    end else if (live_s3) begin
-      tap_s4 <= tap_s3;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tap_s3.sample[lane].q <= '0;
+      end else if (live_lane_s2[lane][PART_Q]) begin
+        tap_s3.sample[lane].q <= tap_s2.sample[lane].q;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tap_s4.sample[lane] <= '0;
+      end else if (live_lane_s3[lane]) begin
+        tap_s4.sample[lane] <= tap_s3.sample[lane];
+      end
     end
   end
 

@@ -39,6 +39,12 @@ module eqr_acq_window
   localparam int COUNT_W = PTR_W + 1;
   localparam int JUMP_LOOKAHEAD = 8;
 
+  // Entry field groups, each with its own load enables
+  localparam int ENTRY_GROUPS = 3;
+  localparam int GROUP_FIRST = 0;
+  localparam int GROUP_LAST = 1;
+  localparam int GROUP_TAG = 2;
+
   typedef struct packed {
     logic [TS_W-1:0]  first_cycle;
     logic [1:0]       first_lane;
@@ -49,6 +55,11 @@ module eqr_acq_window
     logic             is_null;
     null_cause_t      cause;
   } entry_t;
+
+  localparam entry_t FIELDS_FIRST = '{first_cycle: '1, first_lane: '1, default: '0};
+  localparam entry_t FIELDS_LAST = '{last_cycle: '1, default: '0};
+  localparam entry_t FIELDS_TAG = ~(FIELDS_FIRST | FIELDS_LAST);
+  localparam entry_t [ENTRY_GROUPS-1:0] GROUP_FIELDS = {FIELDS_TAG, FIELDS_LAST, FIELDS_FIRST};
 
   localparam null_cause_t CAUSE_COLLISION = '{timebase: 1'b0, aborted: 1'b0, collision: 1'b1};
   localparam null_cause_t CAUSE_ABORTED = '{timebase: 1'b0, aborted: 1'b1, collision: 1'b0};
@@ -71,7 +82,9 @@ module eqr_acq_window
   endfunction
 
   logic                           push;
+  logic                           push_time;
   logic                           arm_valid_a;
+  logic      [  ENTRY_GROUPS-1:0] arm_load_a;
   win_desc_t                      arm_desc_a;
   logic                           arm_timebase_a;
   logic                           arm_abort_a;
@@ -94,12 +107,17 @@ module eqr_acq_window
 
   entry_t    [    WINQ_DEPTH-1:0] queue_q;
   logic      [         PTR_W-1:0] queue_head_q;
+  logic      [         PTR_W-1:0] queue_head_next;
   logic      [       COUNT_W-1:0] queue_count_q;
   logic      [       COUNT_W-1:0] queue_count_next;
   logic      [         PTR_W-1:0] queue_tail;
   logic      [    WINQ_DEPTH-1:0] queue_live;
   logic      [    WINQ_DEPTH-1:0] queue_left_now;
+  logic      [    WINQ_DEPTH-1:0] queue_keeps;
   logic      [    WINQ_DEPTH-1:0] queue_survives;
+  logic      [         PTR_W-1:0] newest_position;
+  logic      [         PTR_W-1:0] newest_slot;
+  logic      [    WINQ_DEPTH-1:0] restore_select;
   // verilator lint_off UNUSEDSIGNAL
   // The head's trigger mark matters only to a flush, which reads every slot.
   entry_t                         head;
@@ -121,6 +139,7 @@ module eqr_acq_window
   logic                           retire;
   logic      [               1:0] pop_count;
   logic                           ready_q;
+  logic                           ready_time_q;
 
   logic                           stored_valid_q;
   logic                           open_stale_q;
@@ -145,21 +164,54 @@ module eqr_acq_window
   logic      [JUMP_LOOKAHEAD-1:0] jump_history_q;
 
   // Accept a window
+  // The arm registers take their enables from copies of the ready flag and of the arm valid, one
+  // per field group, because single copies reached 90 and 140 register bits. The keep attribute
+  // stops synthesis from merging the copies, which load exactly like the originals.
   assign push                = seq_acq_win_valid_i && ready_q;
+  assign push_time           = seq_acq_win_valid_i && ready_time_q;
   assign acq_seq_win_ready_o = ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arm_valid_a    <= 1'b0;
-      arm_desc_a     <= '0;
-      arm_timebase_a <= 1'b0;
-      arm_abort_a    <= 1'b0;
+      arm_desc_a.offset <= '0;
+      arm_desc_a.length <= '0;
+      arm_desc_a.tag    <= '0;
+      arm_timebase_a    <= 1'b0;
+      arm_abort_a       <= 1'b0;
+    end else if (push) begin
+      arm_timebase_a <= tb_jump_s1_i || tb_jump_s2_i;
+      arm_abort_a    <= seq_acq_flush_i;
+
+      arm_desc_a.offset <= seq_acq_win_i.offset;
+      arm_desc_a.length <= seq_acq_win_i.length;
+      arm_desc_a.tag    <= seq_acq_win_i.tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_desc_a.time_ts <= '0;
+    end else if (push_time) begin
+      arm_desc_a.time_ts <= seq_acq_win_i.time_ts;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_valid_a <= 1'b0;
     end else begin
       arm_valid_a <= push;
-      if (push) begin
-        arm_desc_a     <= seq_acq_win_i;
-        arm_timebase_a <= tb_jump_s1_i || tb_jump_s2_i;
-        arm_abort_a    <= seq_acq_flush_i;
+    end
+  end
+
+  for (genvar group = 0; group < ENTRY_GROUPS; group++) begin : g_load
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        arm_load_a[group] <= 1'b0;
+      end else begin
+        arm_load_a[group] <= push;
       end
     end
   end
@@ -177,23 +229,42 @@ module eqr_acq_window
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arm_valid_b    <= 1'b0;
-      arm_entry_b    <= '0;
-      arm_timebase_b <= 1'b0;
-      arm_abort_b    <= 1'b0;
+      arm_entry_b.first_cycle <= '0;
+      arm_entry_b.first_lane  <= '0;
+    end else if (arm_load_a[GROUP_FIRST]) begin
+      arm_entry_b.first_cycle <= arm_first_cycle_a;
+      arm_entry_b.first_lane  <= arm_offset_sum_a[1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_entry_b.last_cycle <= '0;
+    end else if (arm_load_a[GROUP_LAST]) begin
+      arm_entry_b.last_cycle <= arm_last_cycle_a;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_valid_b         <= 1'b0;
+      arm_entry_b.length  <= '0;
+      arm_entry_b.tag     <= '0;
+      arm_entry_b.left    <= 1'b0;
+      arm_entry_b.is_null <= 1'b0;
+      arm_entry_b.cause   <= '0;
+      arm_timebase_b      <= 1'b0;
+      arm_abort_b         <= 1'b0;
     end else begin
       arm_valid_b <= arm_valid_a;
-      if (arm_valid_a) begin
-        arm_entry_b.first_cycle <= arm_first_cycle_a;
-        arm_entry_b.first_lane  <= arm_offset_sum_a[1:0];
-        arm_entry_b.last_cycle  <= arm_last_cycle_a;
-        arm_entry_b.length      <= arm_desc_a.length;
-        arm_entry_b.tag         <= arm_desc_a.tag;
-        arm_entry_b.left        <= arm_left_a;
-        arm_entry_b.is_null     <= 1'b0;
-        arm_entry_b.cause       <= '0;
-        arm_timebase_b          <= arm_timebase_a || tb_jump_s1_i;
-        arm_abort_b             <= arm_abort_a || seq_acq_flush_i;
+      if (arm_load_a[GROUP_TAG]) begin
+        arm_entry_b.length  <= arm_desc_a.length;
+        arm_entry_b.tag     <= arm_desc_a.tag;
+        arm_entry_b.left    <= arm_left_a;
+        arm_entry_b.is_null <= 1'b0;
+        arm_entry_b.cause   <= '0;
+        arm_timebase_b      <= arm_timebase_a || tb_jump_s1_i;
+        arm_abort_b         <= arm_abort_a || seq_acq_flush_i;
       end
     end
   end
@@ -222,9 +293,25 @@ module eqr_acq_window
     };
   end
 
+  logic [ENTRY_GROUPS-1:0][WINQ_DEPTH-1:0] head_select_q;
+  logic [ENTRY_GROUPS-1:0][WINQ_DEPTH-1:0] second_select_q;
+
+  // Read the head and the entry behind it
+  always_comb begin
+    head   = '0;
+    second = '0;
+    for (int slot = 0; slot < WINQ_DEPTH; slot++) begin
+      for (int group = 0; group < ENTRY_GROUPS; group++) begin
+        head = head |
+            (queue_q[slot] & GROUP_FIELDS[group] & {$bits(entry_t) {head_select_q[group][slot]}});
+        second = second |
+            (queue_q[slot] & GROUP_FIELDS[group] & {$bits(entry_t) {second_select_q[group][slot]}});
+      end
+    end
+  end
+
   // Look at the queue head
   assign head_valid = queue_count_q != '0;
-  assign head = queue_q[queue_head_q];
   assign head_timed = head_valid && !head.is_null;
   assign head_due = head_timed && live_s1_i && !tb_jump_s1_i && (head.first_cycle == ts_s1_i);
   assign head_late = head_timed && live_s1_i && !tb_jump_s1_i && (head.first_cycle < ts_s1_i);
@@ -246,7 +333,6 @@ module eqr_acq_window
 
   // Open the window behind a colliding head that leaves now. Two windows can share the ADC cycle of
   // their first samples, and the one that does not collide must still open on time.
-  assign second = queue_q[queue_head_q+PTR_W'(1'b1)];
   assign second_due = retire && head_timed && head.cause.collision && queue_count_q > COUNT_W'(1'b1)
       && !second.is_null && !second.cause.collision && (second.first_cycle == ts_s1_i);
   assign second_can_open = !open_q
@@ -378,6 +464,25 @@ module eqr_acq_window
     end
   end
 
+  // Select the tail slot a cycle ahead, one copy per field group
+  // A single decoded write enable reached every bit of its slot. The tail moves only by the window
+  // written now, whatever leaves the head.
+  logic [WINQ_DEPTH-1:0][ENTRY_GROUPS-1:0] arm_write_b;
+
+  for (genvar slot = 0; slot < WINQ_DEPTH; slot++) begin : g_write
+    for (genvar group = 0; group < ENTRY_GROUPS; group++) begin : g_group
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          arm_write_b[slot][group] <= 1'b0;
+        end else begin
+          arm_write_b[slot][group] <= arm_valid_a
+              && (queue_tail + PTR_W'(arm_valid_b) == PTR_W'(unsigned'(slot)));
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_q       <= '0;
@@ -402,8 +507,21 @@ module eqr_acq_window
           end
         end
       end
-      if (arm_valid_b) begin
-        queue_q[queue_tail] <= arm_resolved_b;
+      for (int slot = 0; slot < WINQ_DEPTH; slot++) begin
+        if (arm_write_b[slot][GROUP_FIRST]) begin
+          queue_q[slot].first_cycle <= arm_resolved_b.first_cycle;
+          queue_q[slot].first_lane  <= arm_resolved_b.first_lane;
+        end
+        if (arm_write_b[slot][GROUP_LAST]) begin
+          queue_q[slot].last_cycle <= arm_resolved_b.last_cycle;
+        end
+        if (arm_write_b[slot][GROUP_TAG]) begin
+          queue_q[slot].length  <= arm_resolved_b.length;
+          queue_q[slot].tag     <= arm_resolved_b.tag;
+          queue_q[slot].left    <= arm_resolved_b.left;
+          queue_q[slot].is_null <= arm_resolved_b.is_null;
+          queue_q[slot].cause   <= arm_resolved_b.cause;
+        end
       end
       if (pop_count != '0) begin
         queue_head_q <= queue_head_q + PTR_W'(pop_count);
@@ -414,12 +532,51 @@ module eqr_acq_window
 
   assign queue_count_next = queue_count_q + COUNT_W'(arm_valid_b) - COUNT_W'(pop_count);
 
+  // Select the head and the entry behind it, one-hot and once per field group
+  // The binary head pointer drove close to 600 read multiplexers. The copies load with the pointer,
+  // and the keep attribute stops synthesis from merging them.
+  assign queue_head_next  = queue_head_q + PTR_W'(pop_count);
+
+  for (genvar group = 0; group < ENTRY_GROUPS; group++) begin : g_select
+    for (genvar slot = 0; slot < WINQ_DEPTH; slot++) begin : g_slot
+      localparam logic [PTR_W-1:0] SLOT = PTR_W'(unsigned'(slot));
+
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head_select_q[group][slot] <= SLOT == '0;
+        end else begin
+          head_select_q[group][slot] <= queue_head_next == SLOT;
+        end
+      end
+
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          second_select_q[group][slot] <= SLOT == PTR_W'(1'b1);
+        end else begin
+          second_select_q[group][slot] <= queue_head_next + PTR_W'(1'b1) == SLOT;
+        end
+      end
+    end
+  end
+
   // Count the arm pipeline against the queue depth
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q <= 1'b0;
     end else begin
       ready_q <= (queue_count_next + COUNT_W'(push) + COUNT_W'(arm_valid_a)) < COUNT_W'(unsigned'(WINQ_DEPTH));
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_time_q <= 1'b0;
+    end else begin
+      ready_time_q <= (queue_count_next + COUNT_W'(push) + COUNT_W'(arm_valid_a)) < COUNT_W'(unsigned'(WINQ_DEPTH));
     end
   end
 
@@ -442,19 +599,30 @@ module eqr_acq_window
   assign win_collision_o = (retire && (head.is_null ? head.cause.collision : 1'b1)) || retire_second;
 
   // Find the newest window a flush keeps
+  // The newest slot is decoded before the read, because a read through the head pointer plus the
+  // position drove several hundred multiplexers.
   always_comb begin
-    restore_valid = open_q && !open_stale_q;
-    restore_last  = last_sample(open_last_cycle_q, open_lane_q);
+    for (int slot = 0; slot < WINQ_DEPTH; slot++) begin
+      queue_keeps[slot] = queue_live[slot] && !queue_q[slot].is_null
+          && !queue_q[slot].cause.collision && (queue_q[slot].left || queue_left_now[slot]
+          || (open_new && PTR_W'(unsigned'(slot)) == opener_slot));
+    end
+
+    newest_position = '0;
     for (int position = 0; position < WINQ_DEPTH; position++) begin
-      logic [PTR_W-1:0] slot;
-      slot = queue_head_q + PTR_W'(unsigned'(position));
-      queue_survives[position] = queue_live[slot] && !queue_q[slot].is_null
-          && !queue_q[slot].cause.collision
-          && (queue_q[slot].left || queue_left_now[slot] || (open_new && slot == opener_slot));
+      queue_survives[position] = queue_keeps[queue_head_q+PTR_W'(unsigned'(position))];
       if (queue_survives[position]) begin
-        restore_valid = 1'b1;
-        restore_last  = last_sample(queue_q[slot].last_cycle, queue_q[slot].first_lane);
+        newest_position = PTR_W'(unsigned'(position));
       end
+    end
+    newest_slot   = queue_head_q + newest_position;
+
+    restore_valid = (open_q && !open_stale_q) || queue_survives != '0;
+    restore_last  = (queue_survives != '0) ? '0 : last_sample(open_last_cycle_q, open_lane_q);
+    for (int slot = 0; slot < WINQ_DEPTH; slot++) begin
+      restore_select[slot] = queue_survives != '0 && newest_slot == PTR_W'(unsigned'(slot));
+      restore_last = restore_last | (last_sample(queue_q[slot].last_cycle, queue_q[slot].first_lane)
+                                     & {(TS_W + 2) {restore_select[slot]}});
     end
   end
 

@@ -2,7 +2,10 @@
 
 module eqr_acq_front_sva
   import eqr_pkg::*;
-(
+#(
+    parameter int IQ_PARTS = 2,
+    parameter int ENTRY_COPIES = 3
+) (
     input logic clk,
     input logic rst_n,
 
@@ -49,7 +52,23 @@ module eqr_acq_front_sva
     input logic            second_null,
     input logic            second_collision,
     input logic [TS_W-1:0] second_first_cycle,
-    input logic [     7:0] jump_history
+    input logic [     7:0] jump_history,
+
+    // Enable copies
+    input logic                                      live_s2,
+    input logic                                      live_s3,
+    input logic                                      live_ctrl_s1,
+    input logic [       LANES-1:0]                   live_lane_s1,
+    input logic [       LANES-1:0]                   adc_valid_lane_s1,
+    input logic [       LANES-1:0][    IQ_PARTS-1:0] live_lane_s2,
+    input logic [       LANES-1:0]                   live_lane_s3,
+    input logic                                      ready_time,
+    input logic [ENTRY_COPIES-1:0]                   arm_load_a,
+    input logic [  WINQ_DEPTH-1:0][ENTRY_COPIES-1:0] arm_write_b,
+    input logic [             1:0]                   queue_tail,
+    input logic [             1:0]                   queue_head,
+    input logic [ENTRY_COPIES-1:0][  WINQ_DEPTH-1:0] head_select,
+    input logic [ENTRY_COPIES-1:0][  WINQ_DEPTH-1:0] second_select
 );
 
   localparam logic [2:0] DEPTH = 3'(unsigned'(WINQ_DEPTH));
@@ -291,6 +310,32 @@ module eqr_acq_front_sva
 
   assign lanes_active_s4 = (ctrl_s4.lo_mask != '0) || (ctrl_s4.hi_mask != '0);
 
+  // Enable copies
+  stage_enable_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) live_ctrl_s1 == live_s1
+      && live_lane_s1 == {LANES{live_s1}} && live_lane_s2 == {(LANES * IQ_PARTS) {live_s2}}
+      && live_lane_s3 == {LANES{live_s3}});
+
+  sample_valid_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) adc_valid_lane_s1 == {LANES{adc_valid_s1}});
+
+  arm_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ready_time == win_ready && arm_load_a == {ENTRY_COPIES{arm_valid_a}});
+
+  for (genvar slot = 0; slot < WINQ_DEPTH; slot++) begin : gen_write_copy
+    tail_write_copies :
+    assert property (@(posedge clk) disable iff (!rst_n) arm_write_b[slot]
+        == {ENTRY_COPIES{arm_valid_b && queue_tail == 2'(slot)}});
+  end
+
+  for (genvar copy = 0; copy < ENTRY_COPIES; copy++) begin : gen_select_copy
+    head_select_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      head_select[copy] == WINQ_DEPTH'(1) << queue_head
+        && second_select[copy] == WINQ_DEPTH'(1) << 2'(queue_head + 2'd1));
+  end
+
   for (genvar tone = 1; tone < NUM_TONES; tone++) begin : gen_lanes_copy
     lanes_copy_match :
     assert property (@(posedge clk) disable iff (!rst_n) lanes_copy_s4[tone] == lanes_s4);
@@ -464,5 +509,19 @@ bind eqr_acq_front eqr_acq_front_sva u_acq_front_sva (
     .second_null       (u_window.second.is_null),
     .second_collision  (u_window.second.cause.collision),
     .second_first_cycle(u_window.second.first_cycle),
-    .jump_history      (u_window.jump_history_q)
+    .jump_history      (u_window.jump_history_q),
+    .live_s2           (live_s2),
+    .live_s3           (live_s3),
+    .live_ctrl_s1      (live_ctrl_s1),
+    .live_lane_s1      (live_lane_s1),
+    .adc_valid_lane_s1 (adc_valid_lane_s1),
+    .live_lane_s2      (live_lane_s2),
+    .live_lane_s3      (live_lane_s3),
+    .ready_time        (u_window.ready_time_q),
+    .arm_load_a        (u_window.arm_load_a),
+    .arm_write_b       (u_window.arm_write_b),
+    .queue_tail        (u_window.queue_tail),
+    .queue_head        (u_window.queue_head_q),
+    .head_select       (u_window.head_select_q),
+    .second_select     (u_window.second_select_q)
 );
