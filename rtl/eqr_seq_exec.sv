@@ -85,10 +85,12 @@ module eqr_seq_exec
     output logic                      exec_core_measure_o,
     output logic      [MAX_TONES-1:0] exec_core_tones_o,
     output win_desc_t                 exec_core_win_o,
-    output logic                      exec_queue_insert_o,
+    output logic                      exec_queue_load_o,
     output logic      [     TS_W-1:0] exec_queue_base_o,
     output logic      [   TOFF_W-1:0] exec_queue_offset_o,
-    output trig_t                     exec_queue_trig_o
+    output logic      [     TS_W-1:0] exec_queue_time_o,
+    output trig_t                     exec_queue_trig_o,
+    output logic                      exec_queue_readout_o
 );
 
   localparam int DIFF_W = TS_W + 1;
@@ -141,8 +143,10 @@ module eqr_seq_exec
   logic [DIFF_W-1:0] until_diff;
   logic until_reached;
   logic [TS_W-1:0] setref_base;
+  logic [TS_W-1:0] trig_time;
   logic measure_error;
   logic measure_stall;
+  logic measure_ready;
   logic [REG_W-1:0] loop_value;
 
   // Lone BRANCH
@@ -192,6 +196,7 @@ module eqr_seq_exec
   assign base_time = (timed.base == 2'd1) ? state_exec_rtime_i : state_exec_tref_i;
   assign late_diff = {1'b0, base_time} + DIFF_W'(timed.t) - {1'b0, ts_i} - DIFF_W'(2);
   assign late = late_diff[DIFF_W-1];
+  assign trig_time = base_time + TS_W'(timed.t);
   assign until_diff = {1'b0, state_exec_tref_i} + DIFF_W'(timed.t) - {1'b0, ts_i} - DIFF_W'(1);
   assign until_reached = until_diff[DIFF_W-1];
   assign setref_base = (timed.base == 2'd0) ? state_exec_tref_i
@@ -202,6 +207,13 @@ module eqr_seq_exec
   assign measure_error = (|(timed.tones & ~TONES_PRESENT)) || (timed.tones == '0)
       || (timed.length < LEN_W'(MIN_LENGTH)) || (timed.length > LEN_W'(MAX_WINDOW));
   assign measure_stall = queue_exec_full_i || !acq_seq_win_ready_i || state_exec_credits_short_i;
+
+  // Arm a MEASURE
+  // The window valid leaves the unit without a register, so the decision is one AND of the late
+  // and order results with terms that come straight from registers.
+  assign measure_ready = core_exec_running_i && fetch_exec_ir_valid_i && (timed.op == OP_MEASURE)
+      && !measure_error && !measure_stall;
+  assign measure_go = measure_ready && !late && !queue_exec_conflict_i;
 
   // Resolve a lone BRANCH
   eqr_seq_branch #(
@@ -238,7 +250,6 @@ module eqr_seq_exec
     send_state    = send_instr.state;
     send_flagged  = send_instr.flagged;
     queue_insert  = 1'b0;
-    measure_go    = 1'b0;
     reg_write     = 1'b0;
     reg_index     = timed.reg_index;
     reg_value     = timed.t[REG_W-1:0];
@@ -260,6 +271,9 @@ module eqr_seq_exec
         end
 
         OP_TRIG: begin
+          if (!queue_exec_full_i) begin
+            queue_insert = 1'b1;
+          end
           if (late) begin
             exec_abort = 1'b1;
             exec_cause = ABORT_LATE;
@@ -270,14 +284,16 @@ module eqr_seq_exec
               exec_cause  = ABORT_ORDER;
               order_event = 1'b1;
             end else begin
-              queue_insert = 1'b1;
-              ir_action    = IR_RAM;
-              read_en      = 1'b1;
+              ir_action = IR_RAM;
+              read_en   = 1'b1;
             end
           end
         end
 
         OP_MEASURE: begin
+          if (!measure_stall) begin
+            queue_insert = 1'b1;
+          end
           if (measure_error) begin
             exec_abort = 1'b1;
             exec_cause = ABORT_PROGRAM;
@@ -291,12 +307,10 @@ module eqr_seq_exec
               exec_cause  = ABORT_ORDER;
               order_event = 1'b1;
             end else begin
-              queue_insert = 1'b1;
-              measure_go   = 1'b1;
-              reg_write    = 1'b1;
-              reg_value    = state_exec_next_shot_i;
-              ir_action    = IR_RAM;
-              read_en      = 1'b1;
+              reg_write = 1'b1;
+              reg_value = state_exec_next_shot_i;
+              ir_action = IR_RAM;
+              read_en   = 1'b1;
             end
           end
         end
@@ -441,7 +455,7 @@ module eqr_seq_exec
   assign exec_core_tones_o          = timed.tones;
 
   always_comb begin
-    exec_core_win_o.time_ts     = base_time + TS_W'(timed.t);
+    exec_core_win_o.time_ts     = trig_time;
     exec_core_win_o.offset      = timed.offset;
     exec_core_win_o.length      = timed.length;
     exec_core_win_o.tag.shot    = state_exec_next_shot_i;
@@ -450,9 +464,13 @@ module eqr_seq_exec
   end
 
   // Trigger queue entry
-  assign exec_queue_insert_o = queue_insert;
-  assign exec_queue_base_o   = base_time;
-  assign exec_queue_offset_o = timed.t;
+  // The queue loads a TRIG or MEASURE that neither stalls nor finds the queue full, before the
+  // late, order and field checks. Each of those aborts, and the abort discards the queue.
+  assign exec_queue_load_o    = queue_insert;
+  assign exec_queue_base_o    = base_time;
+  assign exec_queue_offset_o  = timed.t;
+  assign exec_queue_time_o    = trig_time;
+  assign exec_queue_readout_o = timed.op == OP_MEASURE;
 
   always_comb begin
     exec_queue_trig_o          = '0;

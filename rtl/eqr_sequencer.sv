@@ -167,10 +167,12 @@ module eqr_sequencer
   logic [MAX_TONES-1:0] measure_tones;
 
   // Trigger queue entry
-  logic queue_insert;
+  logic queue_load;
   logic [TS_W-1:0] queue_base;
   logic [TOFF_W-1:0] queue_offset;
+  logic [TS_W-1:0] queue_time;
   trig_t queue_trig;
+  logic queue_readout;
   logic queue_full;
   logic queue_conflict;
 
@@ -363,10 +365,12 @@ module eqr_sequencer
       .exec_core_measure_o       (measure_go),
       .exec_core_tones_o         (measure_tones),
       .exec_core_win_o           (seq_acq_win_o),
-      .exec_queue_insert_o       (queue_insert),
+      .exec_queue_load_o         (queue_load),
       .exec_queue_base_o         (queue_base),
       .exec_queue_offset_o       (queue_offset),
-      .exec_queue_trig_o         (queue_trig)
+      .exec_queue_time_o         (queue_time),
+      .exec_queue_trig_o         (queue_trig),
+      .exec_queue_readout_o      (queue_readout)
   );
 
   // Program state registers and credits
@@ -497,11 +501,12 @@ module eqr_sequencer
       .clk                   (clk),
       .rst_n                 (rst_n),
       .ts_i                  (ts_i),
-      .core_queue_insert_i   (queue_insert),
+      .core_queue_load_i     (queue_load),
       .core_queue_base_i     (queue_base),
       .core_queue_offset_i   (queue_offset),
+      .core_queue_time_i     (queue_time),
       .core_queue_trig_i     (queue_trig),
-      .core_queue_readout_i  (measure_go),
+      .core_queue_readout_i  (queue_readout),
       .core_queue_shot_i     (next_shot),
       .core_queue_discard_i  (discard),
       .queue_core_full_o     (queue_full),

@@ -7,11 +7,13 @@ module eqr_seq_trig_queue_sva
     input logic rst_n,
 
     input logic [       TS_W-1:0]           ts_i,
-    input logic                             core_queue_insert_i,
+    input logic                             core_queue_load_i,
     input logic                             core_queue_conflict,
     input logic                             core_queue_discard_i,
     input logic [TRIGQ_DEPTH-1:0]           entry_valid_q,
     input logic [TRIGQ_DEPTH-1:0][TS_W-1:0] entry_time_q,
+    input logic [       TS_W-1:0]           head_leave_ts_q,
+    input logic                             head_leaves_q,
     input logic                             pop,
     input logic                             trig_valid
 );
@@ -37,8 +39,15 @@ module eqr_seq_trig_queue_sva
   end
 
   // No insert into a full queue or onto a taken time
+  // A load onto a taken time aborts, so only a load that the discard leaves standing is checked.
   assert property (@(posedge clk) disable iff (!checks_on_q)
-      core_queue_insert_i |-> !entry_valid_q[TRIGQ_DEPTH-1] && !core_queue_conflict);
+      core_queue_load_i && !core_queue_discard_i |-> !entry_valid_q[TRIGQ_DEPTH-1]
+      && !core_queue_conflict);
+
+  // Head release register tracks the head time
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+      entry_valid_q[0] |-> head_leaves_q == (entry_time_q[0] != '0)
+      && head_leave_ts_q == entry_time_q[0] - TS_W'(1));
 
   // A released trigger is on the port in its own cycle
   release_on_time :
@@ -61,11 +70,13 @@ bind eqr_seq_trig_queue eqr_seq_trig_queue_sva u_trig_queue_sva (
     .clk                 (clk),
     .rst_n               (rst_n),
     .ts_i                (ts_i),
-    .core_queue_insert_i (core_queue_insert_i),
+    .core_queue_load_i   (core_queue_load_i),
     .core_queue_conflict (queue_core_conflict_o),
     .core_queue_discard_i(core_queue_discard_i),
     .entry_valid_q       (entry_valid_q),
     .entry_time_q        (entry_time_q),
+    .head_leave_ts_q     (head_leave_ts_q),
+    .head_leaves_q       (head_leaves_q),
     .pop                 (pop),
     .trig_valid          (trig_o.valid)
 );
