@@ -29,6 +29,9 @@ module eqr_seq_exec
     input logic   [      SHOT_W-1:0]                state_exec_next_shot_i,
     input logic                                     state_exec_credits_short_i,
 
+    // Late check against the port timestamp
+    input logic core_exec_late_i,
+
     // Trigger queue and window queue
     input logic queue_exec_full_i,
     input logic queue_exec_conflict_i,
@@ -82,7 +85,8 @@ module eqr_seq_exec
     output logic              exec_core_send_flagged_o,
 
     // MEASURE and TRIG
-    output logic                      exec_core_measure_o,
+    output logic      [       TS_W:0] exec_core_late_limit_o,
+    output logic                      exec_core_measure_ready_o,
     output logic      [MAX_TONES-1:0] exec_core_tones_o,
     output win_desc_t                 exec_core_win_o,
     output logic                      exec_queue_load_o,
@@ -138,9 +142,9 @@ module eqr_seq_exec
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [TS_W-1:0] base_time;
-  logic [DIFF_W-1:0] late_diff;
+  logic [DIFF_W-1:0] late_limit;
   logic late;
-  logic [DIFF_W-1:0] until_diff;
+  logic [DIFF_W-1:0] until_limit;
   logic until_reached;
   logic [TS_W-1:0] setref_base;
   logic [TS_W-1:0] trig_time;
@@ -176,7 +180,6 @@ module eqr_seq_exec
   logic [1:0] send_state;
   logic send_flagged;
   logic queue_insert;
-  logic measure_go;
   logic reg_write;
   logic [REG_INDEX_W-1:0] reg_index;
   logic [REG_W-1:0] reg_value;
@@ -192,13 +195,16 @@ module eqr_seq_exec
   assign send_instr = instr_send_t'(fetch_exec_ir_i);
 
   // Time arithmetic of TRIG, MEASURE, SETREF and WAITUNTIL
-  // Each compare against now is formed as one sum of all its terms to keep a single carry chain.
+  // Every sum of registers is formed first, so the port timestamp meets only a magnitude compare.
+  // The compare gives the borrow into bit 48 of the 49-bit difference limit - ts, which keeps the
+  // wrap of the full three-term sum. The late compare of TRIG and MEASURE is made in the
+  // sequencer top, next to the window valid that it drives.
   assign base_time = (timed.base == 2'd1) ? state_exec_rtime_i : state_exec_tref_i;
-  assign late_diff = {1'b0, base_time} + DIFF_W'(timed.t) - {1'b0, ts_i} - DIFF_W'(2);
-  assign late = late_diff[DIFF_W-1];
+  assign late_limit = {1'b0, base_time} + DIFF_W'(timed.t) - DIFF_W'(2);
+  assign late = core_exec_late_i;
   assign trig_time = base_time + TS_W'(timed.t);
-  assign until_diff = {1'b0, state_exec_tref_i} + DIFF_W'(timed.t) - {1'b0, ts_i} - DIFF_W'(1);
-  assign until_reached = until_diff[DIFF_W-1];
+  assign until_limit = {1'b0, state_exec_tref_i} + DIFF_W'(timed.t) - DIFF_W'(1);
+  assign until_reached = until_limit[DIFF_W-1] ^ (until_limit[TS_W-1:0] < ts_i);
   assign setref_base = (timed.base == 2'd0) ? state_exec_tref_i
       : (timed.base == 2'd1) ? state_exec_rtime_i : ts_i;
   assign loop_value = state_exec_regs_i[timed.reg_index] - REG_W'(1);
@@ -208,12 +214,9 @@ module eqr_seq_exec
       || (timed.length < LEN_W'(MIN_LENGTH)) || (timed.length > LEN_W'(MAX_WINDOW));
   assign measure_stall = queue_exec_full_i || !acq_seq_win_ready_i || state_exec_credits_short_i;
 
-  // Arm a MEASURE
-  // The window valid leaves the unit without a register, so the decision is one AND of the late
-  // and order results with terms that come straight from registers.
+  // MEASURE ready but for the late and order checks
   assign measure_ready = core_exec_running_i && fetch_exec_ir_valid_i && (timed.op == OP_MEASURE)
       && !measure_error && !measure_stall;
-  assign measure_go = measure_ready && !late && !queue_exec_conflict_i;
 
   // Resolve a lone BRANCH
   eqr_seq_branch #(
@@ -451,7 +454,8 @@ module eqr_seq_exec
   assign exec_core_send_flagged_o   = send_flagged;
 
   // Window arm
-  assign exec_core_measure_o        = measure_go;
+  assign exec_core_late_limit_o     = late_limit;
+  assign exec_core_measure_ready_o  = measure_ready;
   assign exec_core_tones_o          = timed.tones;
 
   always_comb begin

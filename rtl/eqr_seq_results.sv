@@ -50,6 +50,9 @@ module eqr_seq_results
       logic                            match;
       logic                            result_now;
       logic                            null_now;
+      logic                            tone_ready;
+      logic                            tone_flagged;
+      state_e                          tone_state;
 
       assign result = disc_seq_result_s12_i[tone];
       assign result_flagged = |(result.flags & ERROR_FLAGS);
@@ -99,21 +102,27 @@ module eqr_seq_results
       assign null_now = null_tone && (acq_seq_null_i.tag.shot == core_results_wait_shot_i);
 
       always_comb begin
-        results_core_ready_o[tone] = !match || slot_valid_q[wait_slot] || result_now || null_now;
+        tone_ready = !match || slot_valid_q[wait_slot] || result_now || null_now;
         if (!match) begin
-          results_core_state_o[tone]   = STATE_NONE;
-          results_core_flagged_o[tone] = 1'b1;
+          tone_state   = STATE_NONE;
+          tone_flagged = 1'b1;
         end else if (slot_valid_q[wait_slot]) begin
-          results_core_state_o[tone]   = slot_state_q[wait_slot];
-          results_core_flagged_o[tone] = slot_flagged_q[wait_slot];
+          tone_state   = state_e'(slot_state_q[wait_slot]);
+          tone_flagged = slot_flagged_q[wait_slot];
         end else if (result_now) begin
-          results_core_state_o[tone]   = result.state;
-          results_core_flagged_o[tone] = result_flagged;
+          tone_state   = result.state;
+          tone_flagged = result_flagged;
         end else begin
-          results_core_state_o[tone]   = STATE_NONE;
-          results_core_flagged_o[tone] = 1'b1;
+          tone_state   = STATE_NONE;
+          tone_flagged = 1'b1;
         end
       end
+
+      // Drive each output bit by one continuous assignment in both branches, because Icarus
+      // rejects a packed output that is partly driven from a process.
+      assign results_core_ready_o[tone]   = tone_ready;
+      assign results_core_flagged_o[tone] = tone_flagged;
+      assign results_core_state_o[tone]   = tone_state;
     end else begin : g_absent
       assign results_core_ready_o[tone]   = 1'b0;
       assign results_core_flagged_o[tone] = 1'b0;

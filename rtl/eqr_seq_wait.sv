@@ -121,6 +121,8 @@ module eqr_seq_wait
   logic [REG_W-1:0] wait_shot;
   logic [2**PEER_W-1:0] peers_usable;
   logic tones_complete;
+  logic [MAX_TONES-1:0] tones_one;
+  logic [MAX_TONES-1:0] tones_leak;
   logic [MAX_TONES-1:0] wait_bits;
   logic [MAX_TONES-1:0] wait_leak;
   logic wait_flagacc;
@@ -156,6 +158,7 @@ module eqr_seq_wait
   branch_sel_e buffer_sel;
   logic [INSTR_W-1:0] buffer_word;
   logic [PC_W-1:0] buffer_pc;
+  logic [PC_W-1:0] buffer_next_pc;
   logic load_prefetch_branch;
   logic load_prefetch_fall;
   logic load_prefetch_taken;
@@ -183,6 +186,13 @@ module eqr_seq_wait
   assign tones_complete = &(results_wait_ready_i | ~wait_instr.tones);
 
   always_comb begin
+    for (int tone = 0; tone < MAX_TONES; tone++) begin
+      tones_one[tone]  = results_wait_state_i[tone] == STATE_1;
+      tones_leak[tone] = results_wait_state_i[tone] == STATE_LEAK;
+    end
+  end
+
+  always_comb begin
     wait_bits = '0;
     wait_leak = '0;
     if (wait_instr.peer_mode) begin
@@ -190,10 +200,8 @@ module eqr_seq_wait
       wait_leak[0] = peer_wait_state_i == 2'(STATE_LEAK);
       wait_flagacc = state_wait_flagacc_i || peer_wait_flagged_i;
     end else begin
-      for (int tone = 0; tone < MAX_TONES; tone++) begin
-        wait_bits[tone] = wait_instr.tones[tone] && (results_wait_state_i[tone] == STATE_1);
-        wait_leak[tone] = wait_instr.tones[tone] && (results_wait_state_i[tone] == STATE_LEAK);
-      end
+      wait_bits = wait_instr.tones & tones_one;
+      wait_leak = wait_instr.tones & tones_leak;
       wait_flagacc = state_wait_flagacc_i || (|(wait_instr.tones & results_wait_flagged_i));
     end
   end
@@ -221,7 +229,15 @@ module eqr_seq_wait
       .branch_core_counter_next_o(follow_counter_next)
   );
 
-  assign follow_sel = follow_policy ? SEL_POLICY : follow_taken ? SEL_TAKEN : SEL_FALL;
+  always_comb begin
+    if (follow_policy) begin
+      follow_sel = SEL_POLICY;
+    end else if (follow_taken) begin
+      follow_sel = SEL_TAKEN;
+    end else begin
+      follow_sel = SEL_FALL;
+    end
+  end
 
   // Step the WAIT
   always_comb begin
@@ -279,7 +295,7 @@ module eqr_seq_wait
           ir_buffer = 1'b1;
           wait_hold = 1'b0;
           read_en   = 1'b1;
-          read_addr = buffer_pc + PC_W'(1);
+          read_addr = buffer_next_pc;
         end
       end else begin
         peer_active = wait_instr.peer_mode;
@@ -303,7 +319,7 @@ module eqr_seq_wait
               buffer_sel = follow_sel;
               wait_hold  = 1'b0;
               read_en    = 1'b1;
-              read_addr  = buffer_pc + PC_W'(1);
+              read_addr  = buffer_next_pc;
             end else begin
               set_done = 1'b1;
             end
@@ -331,16 +347,19 @@ module eqr_seq_wait
   always_comb begin
     unique case (buffer_sel)
       SEL_TAKEN: begin
-        buffer_word = fetch_wait_taken_i;
-        buffer_pc   = follow_taken_target;
+        buffer_word    = fetch_wait_taken_i;
+        buffer_pc      = follow_taken_target;
+        buffer_next_pc = follow_taken_target + PC_W'(1);
       end
       SEL_POLICY: begin
-        buffer_word = fetch_wait_policy_i;
-        buffer_pc   = fetch_wait_policy_pc_i;
+        buffer_word    = fetch_wait_policy_i;
+        buffer_pc      = fetch_wait_policy_pc_i;
+        buffer_next_pc = fetch_wait_policy_pc_i + PC_W'(1);
       end
       default: begin
-        buffer_word = fetch_wait_fall_i;
-        buffer_pc   = fetch_wait_ir_pc_i + PC_W'(2);
+        buffer_word    = fetch_wait_fall_i;
+        buffer_pc      = fetch_wait_ir_pc_i + PC_W'(2);
+        buffer_next_pc = fetch_wait_ir_pc_i + PC_W'(3);
       end
     endcase
   end

@@ -163,6 +163,9 @@ module eqr_sequencer
   logic exec_send;
   logic [1:0] send_state;
   logic send_flagged;
+  logic [TS_W:0] late_limit;
+  logic late;
+  logic measure_ready;
   logic measure_go;
   logic [MAX_TONES-1:0] measure_tones;
 
@@ -320,6 +323,7 @@ module eqr_sequencer
       .state_exec_last_flagged_i (state_exec_last_flagged),
       .state_exec_next_shot_i    (next_shot),
       .state_exec_credits_short_i(state_exec_credits_short),
+      .core_exec_late_i          (late),
       .queue_exec_full_i         (queue_full),
       .queue_exec_conflict_i     (queue_conflict),
       .acq_seq_win_ready_i       (acq_seq_win_ready_i),
@@ -362,7 +366,8 @@ module eqr_sequencer
       .exec_core_send_o          (exec_send),
       .exec_core_send_state_o    (send_state),
       .exec_core_send_flagged_o  (send_flagged),
-      .exec_core_measure_o       (measure_go),
+      .exec_core_late_limit_o    (late_limit),
+      .exec_core_measure_ready_o (measure_ready),
       .exec_core_tones_o         (measure_tones),
       .exec_core_win_o           (seq_acq_win_o),
       .exec_queue_load_o         (queue_load),
@@ -372,6 +377,13 @@ module eqr_sequencer
       .exec_queue_trig_o         (queue_trig),
       .exec_queue_readout_o      (queue_readout)
   );
+
+  // Check TRIG and MEASURE against the port timestamp
+  // The compare and the MEASURE decision sit here, apart from the execute stage, so that synthesis
+  // treats the timestamp and the late limit as arriving together. The window valid leaves the
+  // unit without a register and keeps only this compare and one AND after the input.
+  assign late = late_limit[TS_W] ^ (late_limit[TS_W-1:0] < ts_i);
+  assign measure_go = measure_ready && !late && !queue_conflict;
 
   // Program state registers and credits
   eqr_seq_state #(
@@ -423,7 +435,14 @@ module eqr_sequencer
   // discards the trigger queue, including a trigger inserted in the same cycle.
   assign timebase_abort = running && acq_seq_tb_jump_i;
   assign any_abort = exec_abort || timebase_abort;
-  assign any_cause = exec_abort ? exec_cause : ABORT_TIMEBASE;
+  always_comb begin
+    if (exec_abort) begin
+      any_cause = exec_cause;
+    end else begin
+      any_cause = ABORT_TIMEBASE;
+    end
+  end
+
   assign any_abort_pc = exec_abort ? exec_abort_pc : current_pc;
   assign stop = host_seq_stop_i && running && !any_abort && !exec_halt;
   assign discard = any_abort || stop || acq_seq_tb_jump_i;
