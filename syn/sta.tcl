@@ -105,7 +105,7 @@ puts $report "== unit inputs slow"
 foreach {net_name end_name} {
   acq_demod_lanes_s4 demod_prod_s5
   host_disc_cfg_disc x_s9
-  link_seq_head entry_time_q
+  link_seq_head entry_valid_q
 } {
   set nets {}
   foreach net [get_nets -quiet "${net_name}*"] {
