@@ -94,6 +94,16 @@ The copies carry a keep attribute so that synthesis does not merge them. They
 load on every cycle, which is safe because stage 3 holds zeros until the
 pipeline is live, and zeros give zero lanes and a clear flag.
 
+The front's stage enables are copied in the same way. The control path and
+every lane take their own registered copies of the stage-1 to stage-3 enables
+and of the sample valid, and each lane chains its own copies down the
+pipeline. In the window queue, each entry is written from per-slot, per-field
+group write selects that are registered a cycle ahead, and the head and the
+entry behind it are read through registered one-hot selects. At eight tones no
+register-driven net of the front then drives more than 83 loads (counted on a
+Yosys elaboration of the front alone), against 649 for the single stage-2
+enable before.
+
 Number formats and multipliers
 ------------------------------
 
@@ -189,7 +199,14 @@ the cycle they leave the discriminator.
 
 The trigger queue keeps 16 entries sorted by time. A new trigger is compared
 with every entry in one cycle and inserted at its place, and the head is moved
-into the output register in the cycle before it is due.
+into the output register in the cycle before it is due. The compare for ORDER
+tests each entry for equality with ``base + t`` bit by bit, using the carry
+that each bit would receive if the entry held the sum, so it needs no carry
+chain per entry. The head's time minus one is held in its own register, so
+the timestamp port meets only an equality compare. The queue loads a TRIG or
+MEASURE before its LATE, ORDER and field checks are known, because each of
+those aborts and the abort empties the queue in the same cycle, so only the
+16 valid bits and the output register wait for the abort decision.
 
 Memories
 --------
@@ -466,8 +483,13 @@ path starts at a register.
   stage has +2.905 ns and the boundary stage +3.754 ns. Before the Booth rows,
   ``u_s10`` to ``distance_s11`` was at -6.042 ns, 5.06 ns of it the
   clock-to-output of ``u_s10`` into an unbuffered fanout of 307.
-* Sequencer: ``link_seq_head_i`` through ``u_peer`` into the trigger queue
-  (``entry_time_q``) at -0.857 ns, with 1,314 failing endpoints.
+* Sequencer: before the trigger queue rework, ``link_seq_head_i`` through
+  ``u_peer`` into the trigger queue (``entry_time_q``) at -0.857 ns, with 1,314
+  failing endpoints. After it, no endpoint fails at either corner. The worst
+  path is the program memory's read data straight to the unit output
+  ``seq_host_prog_rdata_o`` at +0.172 ns, then ``ts_i`` through the LATE
+  compare to ``seq_stream_armed_o`` at +0.666 ns and to ``seq_acq_win_valid_o``
+  at +0.846 ns, each carrying the 5 ns input or output delay. Register to register the worst is +3.958 ns.
 * Stream: ``m_axis_tready`` into the capture register ``ram_sample_s5`` at
   5.651 ns. No path from ``m_axis_tready`` reaches an SRAM macro pin.
 
