@@ -6,6 +6,8 @@ rtl/eqr_ram_2p_macro.sv
 rtl/eqr_ram_2p.sv
 rtl/eqr_acq_window.sv
 rtl/eqr_acq_front.sv
+rtl/eqr_booth_encoder.sv
+rtl/eqr_booth_rows.sv
 rtl/eqr_nco_table.sv
 rtl/eqr_nco.sv
 rtl/eqr_demod_tone.sv

@@ -36,14 +36,8 @@ module eqr_demod_tone
   typedef logic signed [MIX_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  // Radix-4 Booth digit of an NCO value
-  typedef struct packed {
-    logic one;
-    logic two;
-    logic negative;
-  } booth_digit_t;
-
   typedef booth_digit_t [NCO_DIGITS-1:0] nco_digits_t;
+  typedef logic [NCO_DIGITS-1:0][CS_W:0] nco_rows_t;
 
   localparam sum_t SUM_ZERO = '0;
   localparam sum_t SUM_HALF = SUM_W'(1 << (D_SHIFT - 1));
@@ -62,42 +56,16 @@ module eqr_demod_tone
     prod_t i_sin;
   } lane_prod_t;
 
-  // Encode an NCO value as radix-4 Booth digits
-  function automatic nco_digits_t booth_encode(input logic [NCO_W-1:0] nco);
-    logic [NCO_W:0] bits;
-    logic [2:0] triple;
-    nco_digits_t digits;
-    bits = {nco, 1'b0};
-    for (int digit = 0; digit < NCO_DIGITS; digit++) begin
-      triple = bits[2*digit+:3];
-      digits[digit].one = triple[1] ^ triple[0];
-      digits[digit].two = (triple == 3'b100) || (triple == 3'b011);
-      digits[digit].negative = triple[2] && !(triple[1] && triple[0]);
-    end
-    return digits;
-  endfunction
-
-  // Multiply a sample by an encoded NCO value in one adder tree.
+  // Place the Booth rows of one product and sum them in one adder tree.
   // A negative row is inverted and its plus one is added at the row position.
-  function automatic prod_t product(input logic [CS_W-1:0] sample, input nco_digits_t digits);
-    prod_t magnitude;
+  function automatic prod_t product(input nco_rows_t rows, input nco_digits_t digits);
     prod_t result;
     result = '0;
     for (int digit = 0; digit < NCO_DIGITS; digit++) begin
       result[2*digit] = digits[digit].negative;
     end
     for (int digit = 0; digit < NCO_DIGITS; digit++) begin
-      if (digits[digit].two) begin
-        magnitude = MIX_W'($signed(sample)) <<< 1;
-      end else if (digits[digit].one) begin
-        magnitude = MIX_W'($signed(sample));
-      end else begin
-        magnitude = '0;
-      end
-      if (digits[digit].negative) begin
-        magnitude = ~magnitude;
-      end
-      result = result + (magnitude <<< (2 * digit));
+      result = result + (MIX_W'($signed(rows[digit])) <<< (2 * digit));
     end
     return result;
   endfunction
@@ -131,13 +99,66 @@ module eqr_demod_tone
   nco_digits_t [MIX_NCO_COPIES-1:0][LANES-1:0] cos_digits;
   nco_digits_t [MIX_NCO_COPIES-1:0][LANES-1:0] sin_digits;
 
-  always_comb begin
-    for (int copy = 0; copy < MIX_NCO_COPIES; copy++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        cos_digits[copy][lane] = booth_encode(nco_demod_cos_s4[copy][lane]);
-        sin_digits[copy][lane] = booth_encode(nco_demod_sin_s4[copy][lane]);
-      end
+  for (genvar copy = 0; copy < MIX_NCO_COPIES; copy++) begin : g_copy
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      eqr_booth_encoder #(
+          .WIDTH(NCO_W)
+      ) u_cos_encoder (
+          .value_i (nco_demod_cos_s4[copy][lane]),
+          .digits_o(cos_digits[copy][lane])
+      );
+
+      eqr_booth_encoder #(
+          .WIDTH(NCO_W)
+      ) u_sin_encoder (
+          .value_i (nco_demod_sin_s4[copy][lane]),
+          .digits_o(sin_digits[copy][lane])
+      );
     end
+  end
+
+  // Form the rows of each lane product
+  nco_rows_t [LANES-1:0] i_cos_rows;
+  nco_rows_t [LANES-1:0] q_sin_rows;
+  nco_rows_t [LANES-1:0] q_cos_rows;
+  nco_rows_t [LANES-1:0] i_sin_rows;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_rows
+    eqr_booth_rows #(
+        .OPERAND_W(CS_W),
+        .DIGITS   (NCO_DIGITS)
+    ) u_i_cos (
+        .operand_i(acq_tone_lanes_s4_i.sample_i[lane]),
+        .digits_i (cos_digits[COPY_I][lane]),
+        .rows_o   (i_cos_rows[lane])
+    );
+
+    eqr_booth_rows #(
+        .OPERAND_W(CS_W),
+        .DIGITS   (NCO_DIGITS)
+    ) u_q_sin (
+        .operand_i(acq_tone_lanes_s4_i.sample_q[lane]),
+        .digits_i (sin_digits[COPY_Q][lane]),
+        .rows_o   (q_sin_rows[lane])
+    );
+
+    eqr_booth_rows #(
+        .OPERAND_W(CS_W),
+        .DIGITS   (NCO_DIGITS)
+    ) u_q_cos (
+        .operand_i(acq_tone_lanes_s4_i.sample_q[lane]),
+        .digits_i (cos_digits[COPY_Q][lane]),
+        .rows_o   (q_cos_rows[lane])
+    );
+
+    eqr_booth_rows #(
+        .OPERAND_W(CS_W),
+        .DIGITS   (NCO_DIGITS)
+    ) u_i_sin (
+        .operand_i(acq_tone_lanes_s4_i.sample_i[lane]),
+        .digits_i (sin_digits[COPY_I][lane]),
+        .rows_o   (i_sin_rows[lane])
+    );
   end
 
   // Multiply each lane by its phase
@@ -145,10 +166,10 @@ module eqr_demod_tone
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_prod[lane].i_cos = product(acq_tone_lanes_s4_i.sample_i[lane], cos_digits[COPY_I][lane]);
-      lane_prod[lane].q_sin = product(acq_tone_lanes_s4_i.sample_q[lane], sin_digits[COPY_Q][lane]);
-      lane_prod[lane].q_cos = product(acq_tone_lanes_s4_i.sample_q[lane], cos_digits[COPY_Q][lane]);
-      lane_prod[lane].i_sin = product(acq_tone_lanes_s4_i.sample_i[lane], sin_digits[COPY_I][lane]);
+      lane_prod[lane].i_cos = product(i_cos_rows[lane], cos_digits[COPY_I][lane]);
+      lane_prod[lane].q_sin = product(q_sin_rows[lane], sin_digits[COPY_Q][lane]);
+      lane_prod[lane].q_cos = product(q_cos_rows[lane], cos_digits[COPY_Q][lane]);
+      lane_prod[lane].i_sin = product(i_sin_rows[lane], sin_digits[COPY_I][lane]);
     end
   end
 

@@ -66,13 +66,7 @@ module eqr_disc_lane
     logic                   clipped;
   } rotated_t;
 
-  // Radix-4 Booth digit of a calibration coefficient
-  typedef struct packed {
-    logic one;
-    logic two;
-    logic negative;
-  } booth_digit_t;
-
+  // Radix-4 Booth digits of a calibration coefficient
   typedef booth_digit_t [DIGITS-1:0] booth_coef_t;
 
   // Local calibration signals
@@ -116,6 +110,10 @@ module eqr_disc_lane
   logic signed [ROT_W-1:0] rotation_u_s9;
   logic signed [ROT_W-1:0] rotation_v_s9;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [DIGITS-1:0][X_W:0] rot_re_x_rows_s9;
+  logic [DIGITS-1:0][X_W:0] rot_im_y_rows_s9;
+  logic [DIGITS-1:0][X_W:0] rot_re_y_rows_s9;
+  logic [DIGITS-1:0][X_W:0] rot_im_x_rows_s9;
   rotated_t rotated_u_s9;
   rotated_t rotated_v_s9;
   logic signed [UV_W-1:0] radius_u_s10;
@@ -131,6 +129,8 @@ module eqr_disc_lane
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [BND_W-1:0] boundary_sum_s10[BOUNDARIES];
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [BOUNDARIES-1:0][DIGITS-1:0][UV_W:0] normal_a_rows_s10;
+  logic [BOUNDARIES-1:0][DIGITS-1:0][UV_W:0] normal_b_rows_s10;
   logic signed [SQUARE_W-1:0] square_u_s10;
   logic signed [SQUARE_W-1:0] square_v_s10;
   logic signed [S_W-1:0] distance_s11[BOUNDARIES];
@@ -213,21 +213,6 @@ module eqr_disc_lane
     return distance[S_W-1] ? below[MAG_W-1] : !above[MAG_W-1];
   endfunction
 
-  // Encode a coefficient as radix-4 Booth digits
-  function automatic booth_coef_t booth_encode(input logic signed [COEF_W-1:0] coef);
-    logic [COEF_W:0] bits;
-    logic [2:0] triple;
-    booth_coef_t digits;
-    bits = {coef, 1'b0};
-    for (int digit = 0; digit < DIGITS; digit++) begin
-      triple = bits[2*digit+:3];
-      digits[digit].one = triple[1] ^ triple[0];
-      digits[digit].two = (triple == 3'b100) || (triple == 3'b011);
-      digits[digit].negative = triple[2] && !(triple[1] && triple[0]);
-    end
-    return digits;
-  endfunction
-
   // Negate every nonzero digit
   function automatic booth_coef_t booth_negate(input booth_coef_t digits);
     booth_coef_t result;
@@ -249,21 +234,16 @@ module eqr_disc_lane
     return result;
   endfunction
 
-  // Form one partial product row, inverted but not yet incremented when negative
-  function automatic logic signed [BND_W-1:0] booth_row(
-      input booth_digit_t digit, input logic signed [UV_W-1:0] operand, input int position);
-    logic signed [BND_W-1:0] magnitude;
-    if (digit.two) begin
-      magnitude = BND_W'(operand) <<< 1;
-    end else if (digit.one) begin
-      magnitude = BND_W'(operand);
-    end else begin
-      magnitude = '0;
-    end
-    if (digit.negative) begin
-      magnitude = ~magnitude;
-    end
-    return magnitude <<< (2 * position);
+  // Place a rotation row at its digit position
+  function automatic logic [ROT_W-1:0] rotation_row(input logic signed [X_W:0] row,
+                                                    input int position);
+    return ROT_W'(row) <<< (2 * position);
+  endfunction
+
+  // Place a boundary row at its digit position
+  function automatic logic [BND_W-1:0] boundary_row(input logic signed [UV_W:0] row,
+                                                    input int position);
+    return BND_W'(row) <<< (2 * position);
   endfunction
 
   // Boundary calibration in array form
@@ -278,15 +258,39 @@ module eqr_disc_lane
   assign offset_e[B12] = cfg_disc_i.e12;
 
   // Booth digits of the calibration
-  assign rot_re_digits = booth_encode(cfg_disc_i.rot_re);
-  assign rot_im_digits = booth_encode(cfg_disc_i.rot_im);
+  eqr_booth_encoder #(
+      .WIDTH(COEF_W)
+  ) u_rot_re_encoder (
+      .value_i (cfg_disc_i.rot_re),
+      .digits_o(rot_re_digits)
+  );
+
+  eqr_booth_encoder #(
+      .WIDTH(COEF_W)
+  ) u_rot_im_encoder (
+      .value_i (cfg_disc_i.rot_im),
+      .digits_o(rot_im_digits)
+  );
+
   assign rot_re_correction = ROT_W'(booth_correction(rot_re_digits));
   assign rot_im_correction = ROT_W'(booth_correction(rot_im_digits));
   assign rot_im_negated_correction = ROT_W'(booth_correction(booth_negate(rot_im_digits)));
 
   for (genvar boundary = 0; boundary < BOUNDARIES; boundary++) begin : g_digits
-    assign normal_a_digits[boundary] = booth_encode(normal_a[boundary]);
-    assign normal_b_digits[boundary] = booth_encode(normal_b[boundary]);
+    eqr_booth_encoder #(
+        .WIDTH(COEF_W)
+    ) u_normal_a_encoder (
+        .value_i (normal_a[boundary]),
+        .digits_o(normal_a_digits[boundary])
+    );
+
+    eqr_booth_encoder #(
+        .WIDTH(COEF_W)
+    ) u_normal_b_encoder (
+        .value_i (normal_b[boundary]),
+        .digits_o(normal_b_digits[boundary])
+    );
+
     assign normal_a_correction[boundary] = booth_correction(normal_a_digits[boundary]);
     assign normal_b_correction[boundary] = booth_correction(normal_b_digits[boundary]);
   end
@@ -371,15 +375,52 @@ module eqr_disc_lane
 
   assign rot_im_negated_s9 = booth_negate(rot_im_digits_s9);
 
+  // Form the rotation rows
+  eqr_booth_rows #(
+      .OPERAND_W(X_W),
+      .DIGITS   (DIGITS)
+  ) u_rot_re_x (
+      .operand_i(x_s9),
+      .digits_i (rot_re_digits_s9),
+      .rows_o   (rot_re_x_rows_s9)
+  );
+
+  eqr_booth_rows #(
+      .OPERAND_W(X_W),
+      .DIGITS   (DIGITS)
+  ) u_rot_im_y (
+      .operand_i(y_s9),
+      .digits_i (rot_im_negated_s9),
+      .rows_o   (rot_im_y_rows_s9)
+  );
+
+  eqr_booth_rows #(
+      .OPERAND_W(X_W),
+      .DIGITS   (DIGITS)
+  ) u_rot_re_y (
+      .operand_i(y_s9),
+      .digits_i (rot_re_digits_s9),
+      .rows_o   (rot_re_y_rows_s9)
+  );
+
+  eqr_booth_rows #(
+      .OPERAND_W(X_W),
+      .DIGITS   (DIGITS)
+  ) u_rot_im_x (
+      .operand_i(x_s9),
+      .digits_i (rot_im_digits_s9),
+      .rows_o   (rot_im_x_rows_s9)
+  );
+
   // Rotate and scale in one adder tree, Booth rows and biases together
   always_comb begin
     rotation_u_s9 = rotation_u_bias_s9;
     rotation_v_s9 = rotation_v_bias_s9;
     for (int digit = 0; digit < DIGITS; digit++) begin
-      rotation_u_s9 = rotation_u_s9 + ROT_W'(booth_row(rot_re_digits_s9[digit], UV_W'(x_s9), digit))
-          + ROT_W'(booth_row(rot_im_negated_s9[digit], UV_W'(y_s9), digit));
-      rotation_v_s9 = rotation_v_s9 + ROT_W'(booth_row(rot_re_digits_s9[digit], UV_W'(y_s9), digit))
-          + ROT_W'(booth_row(rot_im_digits_s9[digit], UV_W'(x_s9), digit));
+      rotation_u_s9 = rotation_u_s9 + rotation_row(rot_re_x_rows_s9[digit], digit) +
+          rotation_row(rot_im_y_rows_s9[digit], digit);
+      rotation_v_s9 = rotation_v_s9 + rotation_row(rot_re_y_rows_s9[digit], digit) +
+          rotation_row(rot_im_x_rows_s9[digit], digit);
     end
   end
 
@@ -425,14 +466,35 @@ module eqr_disc_lane
     end
   end
 
+  // Form the boundary rows
+  for (genvar boundary = 0; boundary < BOUNDARIES; boundary++) begin : g_boundary
+    eqr_booth_rows #(
+        .OPERAND_W(UV_W),
+        .DIGITS   (DIGITS)
+    ) u_normal_a_u (
+        .operand_i(boundary_u_s10[boundary]),
+        .digits_i (normal_a_digits_s10[boundary]),
+        .rows_o   (normal_a_rows_s10[boundary])
+    );
+
+    eqr_booth_rows #(
+        .OPERAND_W(UV_W),
+        .DIGITS   (DIGITS)
+    ) u_normal_b_v (
+        .operand_i(boundary_v_s10[boundary]),
+        .digits_i (normal_b_digits_s10[boundary]),
+        .rows_o   (normal_b_rows_s10[boundary])
+    );
+  end
+
   // Signed distances, Booth rows of both products and the bias in one adder tree
   always_comb begin
     for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
       boundary_sum_s10[boundary] = boundary_bias_s10[boundary];
       for (int digit = 0; digit < DIGITS; digit++) begin
         boundary_sum_s10[boundary] = boundary_sum_s10[boundary] +
-            booth_row(normal_a_digits_s10[boundary][digit], boundary_u_s10[boundary], digit) +
-            booth_row(normal_b_digits_s10[boundary][digit], boundary_v_s10[boundary], digit);
+            boundary_row(normal_a_rows_s10[boundary][digit], digit) +
+            boundary_row(normal_b_rows_s10[boundary][digit], digit);
       end
     end
   end

@@ -163,6 +163,13 @@ package eqr_pkg;
     logic signed [OUT_W-1:0] im;
   } cplx_out_t;
 
+  // Radix-4 Booth digit, zero when neither one nor two is set
+  typedef struct packed {
+    logic one;
+    logic two;
+    logic negative;
+  } booth_digit_t;
+
   // Window identity carried with every window cycle
   typedef struct packed {
     logic [SHOT_W-1:0]    shot;

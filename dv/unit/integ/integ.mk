@@ -10,7 +10,7 @@ INTEG_BUILD := build/integ_unit/t$(NUM_TONES)_w$(MAX_WINDOW)_p$(NUM_PEERS)
 INTEG_BIN := $(INTEG_BUILD)/Vtb_integ
 INTEG_LIB := $(INTEG_BUILD)/libinteg_ref.a
 INTEG_RTL := rtl/eqr_pkg.sv rtl/eqr_ram_1p.sv rtl/eqr_integ_lane.sv rtl/eqr_integrator.sv \
-	rtl/eqr_disc_lane.sv rtl/eqr_discriminator.sv
+	rtl/eqr_booth_encoder.sv rtl/eqr_booth_rows.sv rtl/eqr_disc_lane.sv rtl/eqr_discriminator.sv
 INTEG_SVA := rtl/sva/eqr_integrator_sva.sv rtl/sva/eqr_discriminator_sva.sv
 INTEG_DEFINES := +define+EQR_NUM_TONES=$(NUM_TONES) +define+EQR_MAX_WINDOW=$(MAX_WINDOW) \
 	+define+EQR_NUM_PEERS=$(NUM_PEERS)
