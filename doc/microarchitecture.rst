@@ -106,11 +106,17 @@ one carry-propagate adder. The multipliers of one tone are listed under
 `Synthesis results`_.
 
 The mixer's lane products and the discriminator's rotation and boundary
-products are written as radix-4 Booth rows. The calibration coefficients are
-Booth-encoded once into registers, and each NCO value is encoded right after
-its output register. Every row of both products of one output, with the
-rounding constant, the offset and the row corrections, is summed in one adder
-tree. Synthesis maps a plain product to its
+products are written as radix-4 Booth rows. Both units use the same two
+modules for them. ``eqr_booth_encoder`` turns an operand of even width into
+its digits, and ``eqr_booth_rows`` selects and inverts the row of a
+multiplicand for each digit. Each unit places the rows at their digit
+positions and adds the plus-one of every negative row in its own adder tree,
+because hierarchical synthesis keeps both modules and would otherwise not see
+the constant zeros and sign bits of the placed rows. The calibration
+coefficients are Booth-encoded once into registers, and each NCO value is
+encoded right after its output register. Every row of both products of one
+output, with the rounding constant, the offset and the row corrections, is
+summed in one adder tree. Synthesis maps a plain product to its
 own multiplier with its own final adder, which left the discriminator's
 boundary stage 6 ns over the period. The discriminator also keeps a registered
 copy of its calibration, one cycle behind the active bank, which is safe
@@ -410,7 +416,7 @@ in the RTL and do not appear as multipliers in ``synth_multipliers.txt``.
      - 16
      - 17 x 20
      - 37
-     - ``eqr_demod_tone.sv``, function ``product``
+     - ``eqr_booth_rows.sv``, summed in ``eqr_demod_tone.sv``
    * - NCO, correction
      - 8
      - 17 x 15
@@ -430,12 +436,12 @@ in the RTL and do not appear as multipliers in ``synth_multipliers.txt``.
      - 4
      - 16 x 19
      - 35
-     - ``eqr_disc_lane.sv``, function ``booth_row``
+     - ``eqr_booth_rows.sv``, summed in ``eqr_disc_lane.sv``
    * - Discriminator, boundaries, Booth rows
      - 6
      - 16 x 20
      - 36
-     - ``eqr_disc_lane.sv``, function ``booth_row``
+     - ``eqr_booth_rows.sv``, summed in ``eqr_disc_lane.sv``
    * - Discriminator, radius
      - 2
      - 20 x 20

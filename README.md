@@ -166,5 +166,3 @@ fails outside this list.
 - Verilator 5.052 does not check a consequent joined by `||` after a
   multi-cycle antecedent. The one property of that shape was rewritten, and
   no other property in `rtl/sva/` has it.
-- The radix-4 Booth encoder appears twice, in the mixer and in the
-  discriminator, once for each operand width.
