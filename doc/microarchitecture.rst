@@ -79,10 +79,10 @@ each reach several hundred loads in the eight-tone build.
 
 The NCO keeps two identical copies of its output registers (``MIX_NCO_COPIES``).
 The products of the I sample read one copy and the products of the Q sample
-read the other, so every register feeds the rows of one product. Synthesis
-folds the Booth encoders into the rows, and with a single copy each NCO bit
-drove about 100 loads, whose clock-to-output of 2.2 ns took the product stage
-past the period before placement.
+read the other, each through its own Booth encoders, so every digit net feeds
+the rows of one product. With a single copy and the encoders folded into the
+rows by synthesis, each NCO bit drove about 100 loads, whose clock-to-output
+of 2.2 ns took the product stage past the period before placement.
 
 The front registers the stage-4 lanes once per tone for the same reason. With
 one register, each lane bit drove about 460 product gates of the eight tones.

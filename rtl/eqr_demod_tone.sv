@@ -76,8 +76,8 @@ module eqr_demod_tone
   endfunction
 
   // Compute the phase
-  // The products of each sample read their own copy of the NCO outputs, because synthesis folds the
-  // Booth encoders into the rows and one shared copy drove about 100 loads per bit.
+  // The products of each sample read their own copy of the NCO outputs and their own encoders, so
+  // every digit net feeds the rows of one product. One shared copy drove about 100 loads per bit.
   localparam int COPY_I = 0;
   localparam int COPY_Q = 1;
 
