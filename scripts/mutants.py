@@ -30,6 +30,7 @@ UNITS = [
     ("eqr_acq", "front"),
     ("eqr_nco", "demod"),
     ("eqr_demod", "demod"),
+    ("eqr_booth", "demod"),
     ("eqr_integ", "integrator"),
     ("eqr_disc", "discriminator"),
     ("eqr_seq", "sequencer"),
@@ -61,6 +62,8 @@ DATAPATH_FILES = {
     "eqr_nco.sv",
     "eqr_demod.sv",
     "eqr_demod_tone.sv",
+    "eqr_booth_encoder.sv",
+    "eqr_booth_rows.sv",
     "eqr_integ_lane.sv",
     "eqr_disc_lane.sv",
 }
