@@ -520,13 +520,19 @@ The sequencer testbench loads a program through the program-write port and
 reads it back, runs four shots with a WAIT on two tones and its BRANCH (taken,
 fall-through, flagged and timeout), then a WAIT on a peer, and ends with a LATE
 abort. Trigger cycles, sends, window descriptors and status come from the
-timing and branch rules of the interface specification. The unit list is
+timing and branch rules of the interface specification. The host testbench
+holds every input at X through reset, checks the control outputs (the APB
+handshake, the interrupt, the one-cycle commands to other units and the RAM
+write enables) in every cycle after it, and makes register accesses whose
+expected values come from the register map, including byte strobes, PSLVERR,
+shadow writes with a swap and counter saturation. The unit list is
 ``NETLIST_UNITS`` in ``dv/netlist/netlist.mk``, and the test fails when a unit
 that ``make pnr`` lays out has no netlist test.
 
 The top-level testbench then runs one scenario with the unit's netlist in place
 of its RTL (``link_exchange`` for the link, ``backpressure`` for the stream,
-``feedback_latency`` for the sequencer).
+``feedback_latency`` for the sequencer, ``registers`` and
+``access_after_reset`` for the host).
 Verilator ignores specify blocks, and it does not give sequential UDPs the
 timing of nonblocking assignments, so the link netlist advanced a counter twice
 on one edge. ``dv/netlist/cell_models.py``
@@ -549,9 +555,10 @@ registers with nonblocking assignments.
    * - ``eqr_sequencer``
      - passed, 6,781 checks
      - ``feedback_latency`` passed
+   * - ``eqr_host``
+     - passed, 10,733 checks
+     - ``registers`` and ``access_after_reset`` passed
 
-The link and sequencer netlists in this table come from their layout runs of
-the default build. The stream netlist comes from
-``make synth SYN_VARIANT=eqr_stream EQR_TOP=eqr_stream`` on the released RTL,
-which writes it to the same place, because the stream's last completed layout
-had 4-entry result queues.
+Every netlist in this table is the synthesis of the released RTL in its
+unit's layout run of the default build. The stream's RTL has not changed since
+its layout run.

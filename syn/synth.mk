@@ -6,7 +6,7 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 
 # Layout runs unit by unit at the default build size, because the whole block is far
 # past what routes in an hour
-PNR_UNITS ?= eqr_link eqr_stream eqr_sequencer
+PNR_UNITS ?= eqr_link eqr_stream eqr_sequencer eqr_host
 
 # A smaller run takes EQR_TOP and the build size on the command line and a
 # variant name of its own, for example SYN_VARIANT=seq EQR_TOP=eqr_sequencer

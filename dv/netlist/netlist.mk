@@ -1,7 +1,7 @@
 # Netlist tests of the laid-out units
 
 # Every laid-out unit, whichever layout run made its netlist
-NETLIST_UNITS ?= eqr_link eqr_stream eqr_sequencer
+NETLIST_UNITS ?= eqr_link eqr_stream eqr_sequencer eqr_host
 NETLIST_WORK ?= $(SYN_WORK)
 NETLIST_BUILD := $(BUILD)/netlist
 CELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog

@@ -80,8 +80,8 @@ make lint test elab
 
 `make pnr` lays out one unit at a time at the default build size, because the
 whole block (1.7 million cells) is far past what the flow routes in two hours.
-`PNR_UNITS` names the units (`eqr_link`, `eqr_stream` and `eqr_sequencer` by
-default), each laid out from the one `syn/config.mk` and
+`PNR_UNITS` names the units (`eqr_link`, `eqr_stream`, `eqr_sequencer` and
+`eqr_host` by default), each laid out from the one `syn/config.mk` and
 `syn/constraints.sdc`.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
@@ -150,17 +150,41 @@ fails outside this list.
   paths to its unit outputs, which carry the neighbour's 5 ns output delay.
   The front, demodulator, integrator, discriminator and host have not been
   laid out.
-- The netlist test covers the link and sequencer netlists of their layout
-  runs and the stream netlist of `make synth` on the released RTL.
+- The netlist test covers the link, sequencer and host netlists of the
+  released RTL, synthesized in their layout runs, and the stream netlist of
+  its layout run, whose RTL has not changed since.
 - The mutant table has 13 of its 30 rows in the front and none in the link
   or the stream. Rows leave only when their line is gone, and none did.
-- Two null windows whose first samples are in one ADC cycle leave the window
-  queue one per cycle, as the specification now says, but the model lets two
-  COLLISION windows leave together. No scenario has that case.
-- The specification discards frames on the ports up to the second cycle after
-  a timebase jump. The model ignores them without counting. No scenario
-  checks whether the design counts an error for, or takes, a frame in those
-  cycles.
+- The link's rule for frames around a timebase jump assumes that every peer
+  sees the jump in the same cycle as this block and that each `link_tx` port
+  is wired straight to a receive port (interface specification, section
+  Result link). With added link delay or skew, a frame of a shot that the
+  jump aborted can set the new sequence base unflagged.
+- Times past 2^48 - 1 are not defined (interface specification, section Time
+  and samples). The design compares trigger times as 49-bit sums and stores
+  them in 48 bits, so a trigger scheduled across the wrap is accepted and
+  leaves after the wrap, where the model aborts it LATE. No scenario crosses
+  the wrap.
+- The window queue's head and flush logic was rewritten with registered
+  one-hot selects to cut its fanout. The suite and the mutant rows of the
+  front pass on it, and a random lockstep run against the previous form found
+  no difference, but a bounded equivalence check reached only depth 8 and a
+  fault planted in a copy of the flush restore was not found by that random
+  run.
+- Combinational unit outputs remain where the specification's cycles leave no
+  register: the program memory's read data to the host
+  (`seq_host_prog_rdata_o`, +0.172 ns before placement with the 5 ns output
+  delay of a unit run), the LATE decision from `ts_i` to the window and armed
+  outputs (+0.666 ns), and the host's swap command, which is gated by the
+  other units' busy inputs. At the top each of these paths ends in a
+  register of the next unit.
+- At eight tones the front's timestamp register drives about 263 loads in the
+  eight NCOs, and each corrected sample bit drives 110 to 165 Booth row pins.
+  Both are left to buffering.
+- The shared Booth modules stop short of placing their rows, because the
+  hierarchical synthesis keeps module boundaries. The discriminator is 3.3%
+  larger in cells than with the encoder written in place
+  (`make synth SYN_VARIANT=disc1 EQR_TOP=eqr_discriminator EQR_NUM_TONES=1`).
 - The proofs run at two tones. At eight tones the record builder is checked
   by its bound checker in simulation only.
 - Verilator 5.052 does not check a consequent joined by `||` after a
