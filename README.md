@@ -101,15 +101,16 @@ scripts with the IHP SG13G2 PDK.
 | Resolution, one ADC LSB of constant input, full-scale real weight over MAX_WINDOW cycles | at least 8 LSB | 8 LSB | `make tb-test` (`precision_resolution`) |
 | NCO worst spur | 80 dB below the tone | 119.9 dB below the tone | `make nco-test` |
 | Fault mix, 2,000 shots on eight tones | no hang, no lost or duplicated record, no unflagged mismatch | none of these | `make tb-test` (`fault_mix`) |
-| Line and branch coverage of the RTL, default build | 90% | 99.9% of lines (1,550 of 1,551), 98.8% of branches (558 of 565), 16 of 16 cover points | `make coverage` |
+| Line and branch coverage of the RTL, default build | 90% | 99.9% of lines (1,615 of 1,616), 98.9% of branches (602 of 609), 18 of 18 cover points | `make coverage` |
 | Proofs at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 | pass | `link_rxq`, `seq_results`, `seq_wait` and `stream_records` with its four helper groups unbounded, `stream_records_reach` covers reached | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py` |
 | Full default build synthesized | completes in about an hour | 1,695,666 cells and 23 SRAM macros, 46 minutes in Yosys | `make synth` |
 | Timing of the full build before placement, 80 MHz | no negative slack | setup -7.732 ns slow (3,903 endpoints: 2,592 mixer products, 1,311 trigger queue entries from `ts_i`) and +3.922 ns fast, before the per-tone lane copies; hold -0.728 ns slow and -0.273 ns fast before hold repair | `make synth` |
 | `m_axis_tready` slack at the slow corner, with its input delay | not negative | +5.611 ns in the full build, and no path to an SRAM pin | `make synth` |
-| Layout of `eqr_link`, default build | routed, no DRC, no negative slack at either corner | 16,221 cells, 0 router DRC violations, setup +2.25 ns slow and +5.48 ns fast, hold +0.47 ns slow and +0.19 ns fast | `make pnr` (`PNR_UNITS=eqr_link`) |
+| Timing of `eqr_sequencer` before placement, default build, 80 MHz, with 5 ns input and output delays | no negative slack | setup +0.172 ns slow (program memory read data to `seq_host_prog_rdata_o`), 0 failing endpoints at either corner, +3.958 ns register to register; hold -0.508 ns slow and -0.086 ns fast before hold repair | `make synth SYN_VARIANT=seq EQR_TOP=eqr_sequencer` |
+| Layout of `eqr_link`, default build, before the jump window change | routed, no DRC, no negative slack at either corner | 16,189 cells, 0 router DRC violations, setup +2.649 ns slow and +5.661 ns fast, hold +0.394 ns slow and +0.193 ns fast | `make pnr` (`PNR_UNITS=eqr_link`) |
 | Layout of `eqr_stream`, default build, with 4-entry result queues | routed, no DRC, no negative slack at either corner | 23,533 cells and 6 two-port SRAM macros, 0 router DRC violations, setup +1.19 ns slow and +5.01 ns fast, hold -0.055 ns slow (1 endpoint) and -0.049 ns fast (3 endpoints), missed | `make pnr` (`PNR_UNITS=eqr_stream`) |
-| Netlists of `eqr_link`, `eqr_stream` and `eqr_sequencer` from X | every control output known after reset, one top-level scenario passes | all three pass (401, 326 and 6,781 checks; `link_exchange`, `backpressure`, `feedback_latency`) | `make netlist-test` |
+| Netlists of `eqr_link`, `eqr_stream`, `eqr_sequencer` and `eqr_host` from X | every control output known after reset, one top-level scenario passes | all four pass (401, 326, 6,781 and 10,733 checks; `link_exchange`, `backpressure`, `feedback_latency`, `registers` and `access_after_reset`) | `make netlist-test` |
 
 Synthesis figures per unit and the multiplier list are in
 `doc/microarchitecture.rst`, section Synthesis results.
@@ -135,21 +136,22 @@ fails outside this list.
   section Budgets: 1,695,666 cells in the full build, of which the
   demodulator (NCO and mixer) takes 1,104,315 and the discriminator 314,549
   (`make synth`).
-- Layout runs unit by unit. The `eqr_link` figures above come from its
-  layout with the earlier floorplan settings (core utilization 40%, density
-  0.60, macro halo 20 um). Its layout with the current settings had finished
-  detailed routing but not its timing report when these figures were taken,
-  so they are not given. The second layout of `eqr_stream` routes with no DRC
-  violation and meets setup, but misses hold by up to 0.055 ns slow and
-  0.049 ns fast at the capture SRAM data pins. Hold repair now adds 0.45 ns of
-  clock uncertainty at the SRAM clock pins. A third layout with that change
-  was stopped in detailed routing, with no result, to free the machine, and
-  the stream's result queues have since grown from 4 to 8 entries, so the
-  released stream has not been laid out. The sequencer's layout was stopped
-  after clock tree synthesis, where repair still showed setup near -4.3 ns on
-  paths to its unit outputs, which carry the neighbour's 5 ns output delay.
-  The front, demodulator, integrator, discriminator and host have not been
-  laid out.
+- Layout runs unit by unit, and the released RTL has no completed layout.
+  The link figures above come from its layout before the link learned to
+  ignore peer frames for four cycles after a timebase jump. Its layout with
+  that change, the released stream (8-entry result queues, with the extra hold
+  uncertainty at the SRAM clock pins) and the host were started at the
+  beginning of the last working day and were still in detailed routing when
+  these figures were taken. After global routing their worst setup slack was
+  +1.03 ns (link), +0.96 ns (stream, with hold repaired to the 0.2 ns margin)
+  and +0.18 ns (host), and the host's first routing passes left about 28,000
+  violations to repair. The sequencer with its reworked trigger queue was
+  in global placement. Its previous layout, before the rework, was stopped
+  after clock tree synthesis at about -4.3 ns setup. The front, demodulator,
+  integrator and discriminator have not been laid out. The stream's second
+  layout, with 4-entry queues, is its best completed one: no DRC violation,
+  setup met, hold missed by 0.055 ns slow and 0.049 ns fast at the capture
+  SRAM data pins.
 - The netlist test covers the link, sequencer and host netlists of the
   released RTL, synthesized in their layout runs, and the stream netlist of
   its layout run, whose RTL has not changed since.
