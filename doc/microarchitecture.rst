@@ -398,12 +398,12 @@ includes the SRAM macros.
      - see below
      - -0.081
    * - ``seq`` (``eqr_sequencer``)
-     - 45,074
+     - 28,333
      - 1 x 1P 1024x64
-     - 823,446
-     - -0.857
+     - 655,780
+     - 0.172
      - -0.508
-     - 1.159
+     - not recorded, none failing
      - -0.086
    * - ``eqr_stream``
      - 14,852
@@ -413,6 +413,9 @@ includes the SRAM macros.
      - -0.705
      - 6.733
      - -0.256
+
+The sequencer row was measured after the trigger queue rework. Before it the
+run had 45,074 cells, 823,446 um2 and -0.857 ns setup slow, +1.159 ns fast.
 
 The demodulator and discriminator rows were measured after their products
 became Booth rows. Before that they were 151,231 and 70,523 cells at -2.845 ns
