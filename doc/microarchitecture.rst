@@ -414,8 +414,10 @@ includes the SRAM macros.
      - 6.733
      - -0.256
 
-The sequencer row was measured after the trigger queue rework. Before it the
-run had 45,074 cells, 823,446 um2 and -0.857 ns setup slow, +1.159 ns fast.
+The sequencer row was measured after the trigger queue rework. Its cells and
+area come from the synthesis step of ``make pnr PNR_UNITS=eqr_sequencer``,
+which runs the same flow. Before the rework the run had 45,074 cells,
+823,446 um2 and -0.857 ns setup slow, +1.159 ns fast.
 
 The demodulator and discriminator rows were measured after their products
 became Booth rows. Before that they were 151,231 and 70,523 cells at -2.845 ns
