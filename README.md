@@ -139,15 +139,15 @@ fails outside this list.
 - Layout runs unit by unit, and the released RTL has no completed layout.
   The link figures above come from its layout before the link learned to
   ignore peer frames for four cycles after a timebase jump. Its layout with
-  that change, the released stream (8-entry result queues, with the extra hold
-  uncertainty at the SRAM clock pins) and the host were started at the
-  beginning of the last working day and were still in detailed routing when
-  these figures were taken. After global routing their worst setup slack was
-  +1.03 ns (link), +0.96 ns (stream, with hold repaired to the 0.2 ns margin)
-  and +0.18 ns (host), and the host's first routing passes left about 28,000
-  violations to repair. The sequencer with its reworked trigger queue was
-  in global placement. Its previous layout, before the rework, was stopped
-  after clock tree synthesis at about -4.3 ns setup. The front, demodulator,
+  that change and the released stream (8-entry result queues, with the extra
+  hold uncertainty at the SRAM clock pins) were still in detailed routing when
+  these figures were taken. The host's first layout was stopped in detailed
+  routing with about 22,000 violations left after its third pass. After
+  global routing the worst setup slack was +1.03 ns (link), +0.96 ns (stream,
+  with hold repaired to the 0.2 ns margin) and +0.18 ns (host). The layout of
+  the sequencer with its reworked trigger queue was stopped in global
+  placement, and its previous layout, before the rework, was stopped after
+  clock tree synthesis at about -4.3 ns setup. The front, demodulator,
   integrator and discriminator have not been laid out. The stream's second
   layout, with 4-entry queues, is its best completed one: no DRC violation,
   setup met, hold missed by 0.055 ns slow and 0.049 ns fast at the capture
