@@ -141,7 +141,8 @@ fails outside this list.
   ignore peer frames for four cycles after a timebase jump. Its layout with
   that change and the released stream (8-entry result queues, with the extra
   hold uncertainty at the SRAM clock pins) were still in detailed routing when
-  these figures were taken. The host's first layout was stopped in detailed
+  these figures were taken, the stream with 24 violations left after 19 of its
+  final repair passes. The host's first layout was stopped in detailed
   routing with about 22,000 violations left after its third pass. After
   global routing the worst setup slack was +1.03 ns (link), +0.96 ns (stream,
   with hold repaired to the 0.2 ns margin) and +0.18 ns (host). The layout of
