@@ -1088,9 +1088,8 @@ Each enabled receive port checks every frame:
   marked LOSS;
 * a good frame whose sequence number is not the last good one plus one counts
   the missing frames (1 to 15) as lost and is marked LOSS;
-* a good frame enters the port's 8-deep receive queue with its arrival time,
-  the timestamp of the cycle it was on the port, and becomes visible to WAIT 2
-  cycles later;
+* a good frame enters the port's 8-deep receive queue with its arrival time
+  and becomes visible to WAIT 2 cycles after it was on the port;
 * when the queue is full the frame is dropped, a queue overflow is counted and
   the next frame entering the queue is marked LOSS.
 
@@ -1109,20 +1108,33 @@ A frame is taken only when its port is enabled both in the cycle it is on the
 port and in the next one. Frames on a disabled port are ignored, and disabling
 a port empties its queue one cycle later.
 
+Each port has a delay of 0 to 7 cycles (``PEER_DELAY``), the wire and
+retiming delay of the link from that peer's ``link_tx`` port. A frame's
+arrival time is the timestamp of the cycle in which it was on the port minus
+the port's delay, modulo 2^48, which is the time it would have arrived on a
+link with no delay. A peer WAIT compares its named time with this arrival time,
+so a program waits for the same frames whatever the delay of the port. The
+delay changes only when the frame becomes visible, 2 cycles after it was on
+the port, and how long a WAIT must allow for the frame to come.
+
 A timebase jump empties the queues in the second cycle after the jump cycle,
 together with the discard of the triggers. A frame on a port up to and
 including the jump cycle is checked against the old base and counted as usual,
-and a program started after the jump never sees it. Frames on the ports in the
-four cycles after the jump cycle are not taken and are counted nowhere,
-because a peer's program runs until its own TIMEBASE abort in the second cycle
-after the jump, and a SEND in that cycle is on this block's port 2 cycles
-later. A further jump within those cycles starts the four cycles again.
+and a program started after the jump never sees it. On a port with delay D,
+frames in the 4 + D cycles after the jump cycle are not taken and are counted
+nowhere. A peer's program runs until its own TIMEBASE abort in the second
+cycle after the jump, and a SEND in that cycle is on this block's port 2 + D
+cycles later, so every frame of an aborted peer shot falls in those cycles.
+A further jump within those cycles starts them again.
 
-This rule assumes that every peer sees the jump in the same cycle and that its
-``link_tx`` port is wired straight to this block's receive port. With a longer
-or skewed link, a frame of an aborted peer shot can set the new base. In the
-same way, this block's own SENDs up to its TIMEBASE abort still leave, so a
-receiver must apply the same rule.
+This rule assumes that every peer sees the jump in the same cycle as this
+block and that each port's delay is set to the delay of its link. This
+block's own SENDs up to its TIMEBASE abort still leave, so a receiver must
+apply the same rule.
+
+A write to ``PEER_DELAY`` changes the delay of the ports that are disabled in
+``PEER_ENABLE`` in the cycle of the write, and the fields of enabled ports
+keep their value. Set a port's delay before enabling it.
 
 Stream
 ------
@@ -1297,6 +1309,11 @@ Global registers
      - PEER_ENABLE
      - RW
      - [6:0] one bit per peer port; bits at or above NUM_PEERS read 0
+   * - 0x0028
+     - PEER_DELAY
+     - RW
+     - [4p+2:4p] delay in cycles of peer port p (0 to 7); fields of ports at
+       or above NUM_PEERS read 0
 
 ``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set,
 starting the cycle after the status bit is set. ERROR is set whenever an
