@@ -92,6 +92,10 @@ package eqr_pkg;
   parameter int RXQ_DEPTH = 8;
   parameter logic [7:0] CRC_POLY = 8'h2F;
   parameter logic [7:0] CRC_INIT = 8'hFF;
+  parameter int PEER_DELAY_W = 3;
+
+  // Wire and retiming delay of one peer port, in cycles
+  typedef logic [PEER_DELAY_W-1:0] peer_delay_t;
 
   // Host
   parameter int APB_ADDR_W = 16;
