@@ -392,10 +392,9 @@ come from the second.
        aborted shot's frame on the port after the four cycles, where it sets
        the new base unflagged.
      - medium
-     - Not changed. The specification states that the rule assumes every peer
-       sees the jump in the same cycle and a direct link, and the README lists
-       the limit.
-     - none (a stated limit)
+     - Fixed later by the per-port delay (K1 below). The specification states
+       that the rule assumes every peer sees the jump in the same cycle.
+     - see K1
    * - J3
      - A bad CRC on the first frame after a reset, an enable or a jump is
        followed by a good frame that sets the base unmarked, so a WAIT takes
@@ -433,3 +432,81 @@ come from the second.
      - low
      - The specification says that a receiver must apply the same rule.
      - none (a statement to the user)
+
+Review of the link delay
+------------------------
+
+The jump rule above counted no link delay (J2). A board puts wire and
+retiming delay on every link, so each peer port now has a calibrated delay
+that the arrival time and the ignored cycles count. The rule was written into
+the specification before the RTL, and a reviewer who read only the
+requirements and the changed sections (Result link, WAIT on a peer, Time and
+samples, Clock and reset and the PEER_DELAY register) worked it through
+fourteen cases by hand. K1 is the finding that led to the change, K2 to K7
+are the reviewer's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - On a port with 2 cycles of wire delay, a peer's SEND in the cycle
+       before its own TIMEBASE abort is on the port 2 cycles after the four
+       ignored cycles. It sets the new base, and a WAIT naming a time at or
+       before its arrival consumes the result of an aborted shot unflagged.
+     - medium
+     - Each port has a delay of 0 to 7 cycles in ``PEER_DELAY``. The ignored
+       cycles after a jump are 4 + D, and the arrival time is the port
+       cycle's timestamp minus D.
+     - ``model-test``, ``tb:link_delay_jump_max``, ``tb:link_delay_jump_zero``,
+       ``tb:link_delay_jump_skew``, ``tb:link_delay_aborted_send``
+   * - K2
+     - The delay is written while a port's ignored cycles run after a jump
+       and the port is enabled next. With the delay of the jump cycle only 4
+       cycles are ignored and the aborted frames behind them are taken.
+     - medium
+     - A frame in cycle J + k is ignored when k is at most 4 + D, with D the
+       port's delay in that cycle.
+     - ``model-test``, ``tb:link_delay_write``
+   * - K3
+     - Arrival times below the delay wrapped to near 2^48 after a reset or a
+       jump to a small timestamp, so a frame sent before a WAIT's earliest
+       time passed the time test.
+     - medium
+     - The arrival time is 0 when the timestamp is smaller than the delay.
+     - ``model-test``
+   * - K4
+     - A jump during this block's reset is not seen, so the peers' aborted
+       frames on the port after the release are taken, up to 4 + D of them.
+     - low
+     - The last release cycle counts as a jump cycle for the ignored cycles.
+     - ``model-test``
+   * - K5
+     - A second jump inside the ignored cycles of the first gave the frame in
+       its jump cycle both the ignore rule and the old-base rule.
+     - low
+     - The old-base rule excludes frames in the ignored cycles of an earlier
+       jump.
+     - ``model-test``
+   * - K6
+     - A frame of the jump cycle enters the queue with an arrival time on the
+       new base, and a WAIT in the emptying cycle can complete from it, with
+       an outcome that depends on the new timestamp.
+     - low
+     - Not changed. That cycle is the cycle of the TIMEBASE abort, so no
+       later instruction runs and START clears what the WAIT set. The
+       specification now says so.
+     - none (a statement to the user)
+   * - K7
+     - "Every frame of an aborted peer shot falls in those cycles" is false
+       for frames on the port in or before the jump cycle, which the emptying
+       removes instead.
+     - low
+     - The sentence names the frames that reach the port after the jump
+       cycle.
+     - none (wording)

@@ -1111,21 +1111,31 @@ a port empties its queue one cycle later.
 Each port has a delay of 0 to 7 cycles (``PEER_DELAY``), the wire and
 retiming delay of the link from that peer's ``link_tx`` port. A frame's
 arrival time is the timestamp of the cycle in which it was on the port minus
-the port's delay, modulo 2^48, which is the time it would have arrived on a
-link with no delay. A peer WAIT compares its named time with this arrival time,
-so a program waits for the same frames whatever the delay of the port. The
-delay changes only when the frame becomes visible, 2 cycles after it was on
-the port, and how long a WAIT must allow for the frame to come.
+the port's delay, or 0 when the timestamp is smaller than the delay. This is
+the time it would have arrived on a link with no delay, so a peer WAIT, which
+compares its earliest time with the arrival time, waits for the same frames
+whatever the delay of the port. The delay changes only when the frame becomes
+visible, 2 cycles after it was on the port, and how long a WAIT must allow for
+the frame to come.
 
 A timebase jump empties the queues in the second cycle after the jump cycle,
 together with the discard of the triggers. A frame on a port up to and
 including the jump cycle is checked against the old base and counted as usual,
-and a program started after the jump never sees it. On a port with delay D,
-frames in the 4 + D cycles after the jump cycle are not taken and are counted
-nowhere. A peer's program runs until its own TIMEBASE abort in the second
-cycle after the jump, and a SEND in that cycle is on this block's port 2 + D
-cycles later, so every frame of an aborted peer shot falls in those cycles.
-A further jump within those cycles starts them again.
+unless that cycle is among the ignored cycles of an earlier jump, and a
+program started after the jump never sees it. A frame on a port in cycle
+J + k, where J is the jump cycle, is not taken and is counted nowhere when k
+is at most 4 + D, with D the port's delay in that cycle. A peer's program runs
+until its own TIMEBASE abort in the second cycle after the jump, and a SEND in
+that cycle is on this block's port 2 + D cycles later, so every frame of an
+aborted peer shot that reaches the port after the jump cycle falls in those
+cycles. A further jump within those cycles starts them again. The last cycle
+of the reset release counts as a jump cycle for this rule, because a jump that
+the peers saw during the reset is not seen by this block.
+
+A WAIT in the cycle of the emptying can still complete from the frame at the
+head of its queue (see `Requests that meet`_). That cycle is also the cycle
+of the TIMEBASE abort, so no later instruction of the program runs, and START
+clears what the WAIT set.
 
 This rule assumes that every peer sees the jump in the same cycle as this
 block and that each port's delay is set to the delay of its link. This
