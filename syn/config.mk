@@ -61,6 +61,17 @@ export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
 
+# Size the host's die for its pins. Laid out alone it has about 4,400 port bits,
+# nearly all calibration outputs, and with a die sized by utilization its first
+# layout stopped in detailed routing with about 22,000 violations. This die
+# leaves 4 tracks of edge per pin on Metal2 or Metal3, so most of the core is
+# empty.
+ifeq ($(EQR_TOP),eqr_host)
+export DIE_AREA = 0 0 2200 2200
+export CORE_AREA = 20 20 2180 2180
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+endif
+
 # Keep 40 um around each macro. With 20 um the stream's six two-port macros left
 # 150 global routing overflows next to their pin edges.
 export MACRO_PLACE_HALO = 40 40

@@ -26,10 +26,104 @@ set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
 
-# Outputs. Every top-level output is driven from a register. Unit outputs laid out
-# alone get the same budget as the neighbouring unit's input.
+# Outputs. Every top-level output is driven from a register.
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
+
+# Ports between units. A unit laid out alone keeps the budgets above on the
+# ports that are top-level ports, and on every other port gets the share of the
+# cycle that the top leaves it. A registered unit output may take 2.5 ns for
+# clock insertion, clock-to-output and its output buffer, and the route to the
+# next unit 1.5 ns, so the receiving unit has the rest of the cycle. The
+# receiving register of a neighbour unit can change 0.2 ns after the edge at the
+# fast corner, with no route in between.
+if {$::env(DESIGN_NAME) ne "eqr_top"} {
+  set top_port_names {
+    ts_i ts_sync_i adc_valid_i adc_i_i* adc_q_i* adc_ovr_i*
+    link_tx_valid_o link_tx_data_o* link_rx_valid_i* link_rx_data_i*
+    psel penable pwrite paddr* pwdata* pstrb* pprot* prdata* pready pslverr
+    m_axis_tvalid m_axis_tready m_axis_tdata* m_axis_tlast irq_o trig_o*
+    rst_n
+  }
+  set top_ports {}
+  foreach name $top_port_names {
+    set top_ports [concat $top_ports [get_ports -quiet $name]]
+  }
+  set send_budget 2.5
+  set route_budget 1.5
+  set unit_input_min 0.2
+
+  set unit_inputs {}
+  foreach port [all_inputs -no_clocks] {
+    if {[lsearch -exact $top_ports $port] < 0} {
+      lappend unit_inputs $port
+    }
+  }
+  set unit_outputs {}
+  foreach port [all_outputs] {
+    if {[lsearch -exact $top_ports $port] < 0} {
+      lappend unit_outputs $port
+    }
+  }
+  if {[llength $unit_inputs] > 0} {
+    set_input_delay -max [expr {$send_budget + $route_budget}] -clock clk $unit_inputs
+    set_input_delay -min $unit_input_min -clock clk $unit_inputs
+  }
+  if {[llength $unit_outputs] > 0} {
+    set_output_delay -max [expr {$clk_period - $send_budget}] -clock clk $unit_outputs
+  }
+
+  # Split the cycle on the unit ports that are not driven from a register.
+  # Each entry gives a port, the time the sending unit may take from the clock
+  # edge to its output, and the time the receiving unit needs from its input to
+  # the capturing register. The route takes the rest.
+  #
+  # The program and table RAM read data reach the host's read data register
+  # through two multiplexers. The sequencer's MEASURE outputs come from the LATE
+  # compare on ts_i, which has the top-level input delay, and the front and the
+  # stream turn them into register enables. A peer WAIT pops a receive queue in
+  # the cycle its head matches, so the link's head, the sequencer's compare and
+  # the link's pointer update share one cycle. The busy flags are ORs of register
+  # outputs, and the host gates its swap with them, so the swap reaches the
+  # integrator's table bank selects late in the cycle.
+  set unit_splits {
+    seq_host_prog_rdata_o    9.5 1.5
+    seq_host_prog_rdata_i    9.5 1.5
+    integ_host_table_rdata_o 9.5 1.5
+    integ_host_table_rdata_i 9.5 1.5
+    seq_acq_win_valid_o      8.5 2.5
+    seq_acq_win_valid_i      8.5 2.5
+    seq_acq_win_o            8.5 2.5
+    seq_acq_win_i            8.5 2.5
+    seq_stream_armed_o       8.5 2.5
+    seq_stream_armed_i       8.5 2.5
+    link_seq_head_o          3.0 8.0
+    link_seq_head_i          3.0 8.0
+    seq_link_pop_o           8.0 3.0
+    seq_link_pop_i           8.0 3.0
+    acq_busy_o               3.0 8.0
+    demod_busy_o             3.0 8.0
+    integ_busy_o             3.0 8.0
+    disc_busy_o              3.0 8.0
+    acq_busy_i               3.0 8.0
+    demod_busy_i             3.0 8.0
+    integ_busy_i             3.0 8.0
+    disc_busy_i              3.0 8.0
+    host_integ_swap_o        7.0 4.0
+    host_integ_swap_i        7.0 4.0
+  }
+  foreach {name send receive} $unit_splits {
+    set ports [get_ports -quiet "${name}*"]
+    if {[llength $ports] == 0} {
+      continue
+    }
+    if {[string match "*_o" $name]} {
+      set_output_delay -max [expr {$clk_period - $send}] -clock clk $ports
+    } else {
+      set_input_delay -max [expr {$clk_period - $receive}] -clock clk $ports
+    }
+  }
+}
 
 # At the top the reset input is asynchronous and reaches only the clear pins of
 # the reset synchronizer, whose two flops retime its release, so it has no timed
