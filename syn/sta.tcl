@@ -7,6 +7,10 @@ set signoff [expr {[info exists ::env(EQR_SIGNOFF)] && $::env(EQR_SIGNOFF)}]
 if {$signoff} {
   puts "sta: loading the routed design"
   load_design 6_final.odb 6_final.sdc
+
+  # Time against the project's constraints, which can be newer than the copy the
+  # run wrote
+  read_sdc $::env(SDC_FILE)
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
 } else {
