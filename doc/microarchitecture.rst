@@ -267,8 +267,53 @@ would otherwise count them as memories.
 Timing before placement covers data pins only, with ideal clocks and no
 wiring. A register with a large fanout therefore shows a slow clock-to-output
 that placement will buffer, and hold is left negative until clock tree
-synthesis repairs it. Each port has the same budget as its neighbour on the die
-(5.0 ns of input and output delay at most, 0.5 ns and -0.2 ns at least).
+synthesis repairs it.
+
+The top-level ports have the budget of a neighbouring block on the die, 5.0 ns
+of input and output delay at most and 0.5 ns and -0.2 ns at least. A unit
+synthesized or laid out alone keeps that budget on its top-level ports, and
+its other ports get the share of the cycle that the top leaves them, as
+``syn/constraints.sdc`` sets them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Sending unit
+     - Route
+     - Receiving unit
+   * - Any unit port not listed below (driven from a register)
+     - 2.5 ns
+     - 1.5 ns
+     - 8.5 ns
+   * - Program and table RAM read data to the host
+     - 9.5 ns
+     - 1.5 ns
+     - 1.5 ns
+   * - MEASURE window and armed shot to the front and the stream
+     - 8.5 ns
+     - 1.5 ns
+     - 2.5 ns
+   * - Receive queue heads to the sequencer
+     - 3.0 ns
+     - 1.5 ns
+     - 8.0 ns
+   * - Queue pops to the link
+     - 8.0 ns
+     - 1.5 ns
+     - 3.0 ns
+   * - Busy flags to the host
+     - 3.0 ns
+     - 1.5 ns
+     - 8.0 ns
+   * - Table bank swap to the integrator
+     - 7.0 ns
+     - 1.5 ns
+     - 4.0 ns
+
+The sending unit's share counts from the clock edge at its input, so it
+includes its clock insertion delay. Input delays are at least 0.2 ns on unit
+ports, the fastest clock-to-output of a neighbouring register.
 
 Full build
 ~~~~~~~~~~
