@@ -1,10 +1,10 @@
 # SymbiYosys proofs at small sizes
 
 FORMAL_DIR := build/formal
-FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_PROOFS := $(filter-out window_equiv,$(basename $(notdir $(wildcard formal/*.sby))))
 FORMAL_TIMEOUT ?= 360
 
-.PHONY: formal
+.PHONY: formal window-equiv
 
 # A proof passes only on a PASS status from SymbiYosys. An undecided proof, an error or the time
 # limit fails the target.
@@ -33,4 +33,43 @@ formal:
 	  fi; \
 	done; \
 	echo "formal: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Window queue equivalence against the form before the fanout rework. The old form is taken from
+# the history at each run and renamed in build/, so that no second copy is kept in the tree.
+WINDOW_OLD_REV ?= 8084bc3
+WINDOW_OLD_DIR := $(FORMAL_DIR)/window_equiv_src
+WINDOW_EQUIV_TASKS ?= prove cover
+WINDOW_EQUIV_TIMEOUT ?= 600
+
+window-equiv:
+	@mkdir -p $(WINDOW_OLD_DIR)
+	@echo "window-equiv: old form from $(WINDOW_OLD_REV), renamed eqr_acq_window_old"
+	@git show $(WINDOW_OLD_REV):rtl/eqr_acq_window.sv > $(WINDOW_OLD_DIR)/eqr_acq_window.sv
+	@sed 's/^module eqr_acq_window$$/module eqr_acq_window_old/' $(WINDOW_OLD_DIR)/eqr_acq_window.sv \
+	  > $(WINDOW_OLD_DIR)/eqr_acq_window_old.sv
+	@grep -q '^module eqr_acq_window_old$$' $(WINDOW_OLD_DIR)/eqr_acq_window_old.sv \
+	  || { echo "window-equiv: FAILED, module line of the old form not found"; exit 1; }
+	@failed=0; \
+	for task in $(WINDOW_EQUIV_TASKS); do \
+	  case "$$task" in \
+	    prove) kind="unbounded, 1-induction";; \
+	    bmc) kind="bounded at depth $$(awk '$$1 == "bmc:" && $$2 == "depth" {print $$3}' formal/window_equiv.sby)";; \
+	    cover) kind="every cover reached within depth $$(awk '$$1 == "cover:" && $$2 == "depth" {print $$3}' formal/window_equiv.sby)";; \
+	  esac; \
+	  echo "window-equiv: $$task running, $$kind"; \
+	  start=$$(date +%s); \
+	  ( cd formal && TMPDIR=/tmp timeout $(WINDOW_EQUIV_TIMEOUT) sby -f -d ../$(FORMAL_DIR)/window_equiv_$$task \
+	    window_equiv.sby $$task > ../$(FORMAL_DIR)/window_equiv_$$task.log 2>&1 ); \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  status=$$(cut -d' ' -f1 $(FORMAL_DIR)/window_equiv_$$task/status 2>/dev/null); \
+	  if [ "$$status" = "PASS" ]; then \
+	    echo "window-equiv: $$task PASS, $$kind, in $${seconds} s"; \
+	  else \
+	    failed=1; \
+	    echo "window-equiv: $$task FAILED ($${status:-time limit or error}) in $${seconds} s, see $(FORMAL_DIR)/window_equiv_$$task.log"; \
+	    grep -h -E 'Assert failed|failed assertion|Reached cover|Unreached cover' \
+	      $(FORMAL_DIR)/window_equiv_$$task.log | sed 's/^/window-equiv:   /'; \
+	  fi; \
+	done; \
 	[ $$failed -eq 0 ]
