@@ -417,7 +417,7 @@ def run_mutation(path, row):
     return "applied"
 
 
-def run_one(row, jobs_root):
+def run_one(row, jobs_root, limit=900):
     work = os.path.join(jobs_root, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(os.path.join(jobs_root, "base"), work)
@@ -431,12 +431,16 @@ def run_one(row, jobs_root):
     else:
         build = ["make", "-C", work, test.replace("-test", "-build")] + size
         command = ["make", "-C", work, test] + size
+    # Run a proof target, such as window-equiv, without a build step
+    if not test.startswith("tb:") and not test.endswith("-test"):
+        build = None
     log = open(os.path.join(work, "mutant.log"), "w")
-    built = subprocess.run(build, stdout=log, stderr=subprocess.STDOUT)
-    if built.returncode != 0:
-        return "build-error"
+    if build is not None:
+        built = subprocess.run(build, stdout=log, stderr=subprocess.STDOUT)
+        if built.returncode != 0:
+            return "build-error"
     try:
-        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=900)
+        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=limit)
     except subprocess.TimeoutExpired:
         return "timeout"
     return "killed" if result.returncode != 0 else "survived"
@@ -448,6 +452,9 @@ def run(args):
     selected = [row for row in rows if (args.all or row["ci"] == "yes")]
     if args.ids:
         selected = [row for row in rows if row["id"] in args.ids.split(",")]
+    # Run the rows against another test than their own
+    if args.test:
+        selected = [dict(row, test=args.test) for row in selected]
     jobs_root = os.path.join(ROOT, "build", "mutants", "jobs")
     snapshot(jobs_root)
     print(f"mutants: running {len(selected)} mutants, {args.jobs} at a time")
@@ -456,7 +463,7 @@ def run(args):
 
     def timed(row):
         start = time.time()
-        return row, run_one(row, jobs_root), time.time() - start
+        return row, run_one(row, jobs_root, args.timeout), time.time() - start
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, spent in pool.map(timed, selected):
@@ -527,6 +534,8 @@ def main():
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--test", default="", help="test to run instead of each row's own")
+    run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of a test in seconds")
     prune_parser = sub.add_parser("prune")
     prune_parser.add_argument("--moved", action="append", default=[], metavar="OLD=NEW",
                               help="RTL file that took lines of another, both as listed in rtl/eqr.f")
