@@ -188,7 +188,7 @@ module eqr_acq_window_equiv
       reach_full : cover (queue_full);
       reach_flush_full : cover (queue_full && flush_keeps && u_new.open_q);
       reach_flush_wrapped :
-      cover (flush_keeps && u_new.queue_head_q != '0 && u_new.newest_slot != u_new.newest_position);
+      cover (flush_keeps && u_new.queue_head_q != '0 && u_new.queue_count_q > 1);
       reach_refill : cover (refilled_q && queue_full);
     end
   end

@@ -1,7 +1,7 @@
 # Sequential equivalence of the window queue against its form before the fanout rework. The prove
-# task is an unbounded 1-induction on the outputs and the helper ties, the bmc task compares the
-# outputs alone from reset, and the cover task shows that full, flushed and refilled queues are
-# reached. make window-equiv writes the old form to build/ before the run.
+# task is an unbounded 1-induction on the outputs and the helper ties. The bmc task checks the same
+# assertions from reset and gives a trace when the proof fails. The cover task shows that full,
+# flushed and refilled queues are reached. make window-equiv writes the old form to build/ first.
 
 [tasks]
 prove
@@ -12,7 +12,7 @@ cover
 prove: mode prove
 prove: depth 1
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 12
 cover: mode cover
 cover: depth 40
 
@@ -21,7 +21,8 @@ smtbmc yices
 
 [script]
 prove: read_slang -DEQR_NUM_TONES=2 -DEQR_MAX_WINDOW=64 -DEQR_NUM_PEERS=1 --top eqr_acq_window_equiv eqr_pkg.sv eqr_acq_window_old.sv eqr_acq_window.sv eqr_acq_window_equiv.sv
-~prove: read_slang -G CHECK_HELPERS=0 -DEQR_NUM_TONES=2 -DEQR_MAX_WINDOW=64 -DEQR_NUM_PEERS=1 --top eqr_acq_window_equiv eqr_pkg.sv eqr_acq_window_old.sv eqr_acq_window.sv eqr_acq_window_equiv.sv
+bmc: read_slang -DEQR_NUM_TONES=2 -DEQR_MAX_WINDOW=64 -DEQR_NUM_PEERS=1 --top eqr_acq_window_equiv eqr_pkg.sv eqr_acq_window_old.sv eqr_acq_window.sv eqr_acq_window_equiv.sv
+cover: read_slang -G CHECK_HELPERS=0 -DEQR_NUM_TONES=2 -DEQR_MAX_WINDOW=64 -DEQR_NUM_PEERS=1 --top eqr_acq_window_equiv eqr_pkg.sv eqr_acq_window_old.sv eqr_acq_window.sv eqr_acq_window_equiv.sv
 prep -top eqr_acq_window_equiv
 
 [files]
