@@ -296,6 +296,53 @@ hold. The assumptions of ``stream_records`` have no simulation counterpart, and 
 record order under the full input range is checked by the checker properties
 named above.
 
+Window queue equivalence
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make window-equiv`` proves that the window queue (``eqr_acq_window``) is
+equivalent at its ports, as a sequential circuit from reset, to its form before
+the registered one-hot selects and per-slot write selects were added (the file
+as of commit ``8084bc3``). The target writes that form from the history into
+``build/formal/window_equiv_src/`` as module ``eqr_acq_window_old``, so the
+tree never holds the two forms side by side, and it fails when the history
+cannot be read. The miter ``eqr_acq_window_equiv`` drives both forms from the
+same inputs, which are free apart from reset in the first cycle, and asserts in
+every cycle that every output is equal. It runs at NUM_TONES 2, MAX_WINDOW 64
+and NUM_PEERS 1 with a limit of 600 s per task, and it is not part of ``make
+formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Checks
+     - Engine
+     - Result
+   * - ``prove``
+     - every output equal, and the helper ties below
+     - smtbmc yices, 1-induction
+     - unbounded, passes in about 2 minutes of solver time
+   * - ``cover``
+     - a full queue, a flush that keeps a window with the queue full and a
+       window open, a flush that keeps a window with the head off slot 0 and
+       more than one window queued, and a full queue again after a flushed
+       full queue has emptied
+     - smtbmc yices, cover
+     - reached by steps 8, 9, 7 and 15, passes
+   * - ``bmc``
+     - the assertions of ``prove``, from reset to depth 12, to give a trace
+       when the proof fails (``make window-equiv WINDOW_EQUIV_TASKS=bmc``)
+     - smtbmc yices
+     - run on the planted fault only
+
+The helper ties make the proof 1-inductive. They assert that every register
+kept by both forms holds the same value, that the copies of the ready flag and
+of the arm valid equal their originals, that each one-hot head and second
+select decodes the head pointer and the entry behind it, and that each per-slot
+write select is set exactly when a window in the second arm stage goes to that
+slot. Without them the induction step would start from states in which the two
+queues differ in entries that no output reads yet.
+
 Mutant results
 --------------
 
@@ -346,3 +393,36 @@ M07 and M08 were also run against the abort and timebase scenarios
 
 Rows marked ``yes`` in the ``ci`` column are the killed rows, and ``make
 mutants`` runs them in CI.
+
+Planted faults
+--------------
+
+The table ``dv/mutants/planted.tsv`` holds deliberate test bugs. Each is
+planted to show that a given check can fail, and each is applied only to a
+copy of the committed tree, never to the product. The rows are not among the
+30 drawn mutants, and ``make mutants`` does not run them. Run a row against its
+own check, and against the whole top-level suite, as follows::
+
+    TB_JOBS=2 python3 scripts/mutants.py --table dv/mutants/planted.tsv run --ids P01 --jobs 1
+    TB_JOBS=2 python3 scripts/mutants.py --table dv/mutants/planted.tsv run --ids P01 --jobs 1 --test tb-test
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Outcome
+   * - P01
+     - The flush restore of the window queue takes the newest kept window
+       from the slot numbered by its queue position instead of the head plus
+       that position (``newest_slot = newest_position;``). When the head is
+       not in slot 0, a flush stores the last sample of another entry as the
+       end of the previous window, and later windows are judged for
+       COLLISION against it.
+     - ``make window-equiv`` fails. The ``prove`` task ends UNKNOWN after
+       25 s because ``helper_stored`` breaks in the induction step, and the
+       ``bmc`` task fails ``helper_stored`` at step 7 from reset, after a
+       flush with the head in slot 1 that keeps one window. ``make tb-test``
+       at NUM_TONES 2, MAX_WINDOW 64 and NUM_PEERS 1 passes all 97 scenarios
+       with the fault in place.
+
