@@ -44,9 +44,10 @@ WINDOW_EQUIV_TIMEOUT ?= 600
 
 window-equiv:
 	@mkdir -p $(WINDOW_OLD_DIR)
-	@echo "window-equiv: old form from $(WINDOW_OLD_REV), renamed eqr_acq_window_old"
-	@git show $(WINDOW_OLD_REV):rtl/eqr_acq_window.sv > $(WINDOW_OLD_DIR)/eqr_acq_window.sv
-	@sed 's/^module eqr_acq_window$$/module eqr_acq_window_old/' $(WINDOW_OLD_DIR)/eqr_acq_window.sv \
+	@echo "window-equiv: old form from $(WINDOW_OLD_REV), renamed eqr_acq_window_old in $(WINDOW_OLD_DIR)"
+	@rm -f $(WINDOW_OLD_DIR)/history.sv $(WINDOW_OLD_DIR)/eqr_acq_window_old.sv
+	@git show $(WINDOW_OLD_REV):rtl/eqr_acq_window.sv > $(WINDOW_OLD_DIR)/history.sv
+	@sed 's/^module eqr_acq_window$$/module eqr_acq_window_old/' $(WINDOW_OLD_DIR)/history.sv \
 	  > $(WINDOW_OLD_DIR)/eqr_acq_window_old.sv
 	@grep -q '^module eqr_acq_window_old$$' $(WINDOW_OLD_DIR)/eqr_acq_window_old.sv \
 	  || { echo "window-equiv: FAILED, module line of the old form not found"; exit 1; }
@@ -59,6 +60,7 @@ window-equiv:
 	  esac; \
 	  echo "window-equiv: $$task running, $$kind"; \
 	  start=$$(date +%s); \
+	  rm -rf $(FORMAL_DIR)/window_equiv_$$task; \
 	  ( cd formal && TMPDIR=/tmp timeout $(WINDOW_EQUIV_TIMEOUT) sby -f -d ../$(FORMAL_DIR)/window_equiv_$$task \
 	    window_equiv.sby $$task > ../$(FORMAL_DIR)/window_equiv_$$task.log 2>&1 ); \
 	  seconds=$$(( $$(date +%s) - start )); \
