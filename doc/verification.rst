@@ -420,9 +420,9 @@ own check, and against the whole top-level suite, as follows::
        end of the previous window, and later windows are judged for
        COLLISION against it.
      - ``make window-equiv`` fails. The ``prove`` task ends UNKNOWN after
-       25 s of solver time because ``helper_stored`` breaks in the induction step, and the
-       ``bmc`` task fails ``helper_stored`` at step 7 from reset, after a
-       flush with the head in slot 1 that keeps one window. ``make tb-test``
-       at NUM_TONES 2, MAX_WINDOW 64 and NUM_PEERS 1 passes all 97 scenarios
-       with the fault in place.
+       25 s of solver time because ``helper_stored`` breaks in the induction
+       step, and the ``bmc`` task fails ``helper_stored`` at step 7 from
+       reset, after a flush with the head in slot 1 that keeps one window.
+       ``make tb-test`` at NUM_TONES 2, MAX_WINDOW 64 and NUM_PEERS 1 passes
+       all 97 scenarios with the fault in place.
 
