@@ -1315,9 +1315,11 @@ Global registers
      - [4p+2:4p] delay in cycles of peer port p (0 to 7); fields of ports at
        or above NUM_PEERS read 0
 
-``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set,
-starting the cycle after the status bit is set. ERROR is set whenever an
-error event is counted, also when its counter is already at 0xFFFF. SWAP is set when a swap has been applied.
+``irq_o`` is high in exactly the cycles in which a read of IRQ_STATUS and one
+of IRQ_ENABLE with that cycle as access phase would return a common set bit
+(see `Read timing`_). ERROR is set whenever an error event is counted, also
+when its counter is already at 0xFFFF. SWAP is set when a swap has been
+applied.
 
 Shadow calibration registers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1461,7 +1463,10 @@ OUTLIER in one cycle add eight. They are at ``0x0180 + 4 i``:
      - results with GUARD
 
 OVERRANGE and GAP are counted once per window, over all of its samples, 4
-cycles after its last sample was on the ADC port.
+cycles after its last sample was on the ADC port. TIMEBASE is counted in the
+second cycle after the jump cycle. LATE, ORDER and ABORTED are counted in the
+cycle after the abort takes effect, and OUTLIER and GUARD in the cycle in
+which the result reaches the result slots.
 
 Program and tables
 ^^^^^^^^^^^^^^^^^^
@@ -1496,6 +1501,81 @@ when:
 * it writes NEXT_SHOT while the sequencer is running or the datapath is busy
   (STATUS.busy), because shots still in flight would share ids with new ones;
 * it writes a shadow register or table while a swap is pending.
+
+Read timing
+^^^^^^^^^^^
+
+A read returns every register as it stands in the read's setup phase, the
+cycle before its access phase. A change that takes effect in cycle X is
+therefore returned by every read whose access phase is X + 2 or later, and by
+none before. A write takes effect in its own access phase, so the next access
+on the bus sees it. The sequencer acts on CTRL.START and CTRL.STOP in the cycle
+after the write, so a STATUS read that directly follows such a write still
+returns the old state.
+
+In the table, W is the access phase of the write that makes the change. The
+other cycles are those in which the named event takes effect, as given in
+`Sequencer`_, `Shadow banks and swap`_ and `Error counters`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Changed by
+     - First access phase that returns the new value
+   * - START_PC, NEXT_SHOT, IRQ_ENABLE, PEER_ENABLE, PEER_DELAY, shadow
+       calibration registers
+     - a write
+     - W + 2
+   * - NEXT_SHOT
+     - a MEASURE that executes in cycle M
+     - M + 2
+   * - STATUS state, abort cause and PC
+     - a CTRL.START that starts the program (in cycle W + 1)
+     - W + 3
+   * - STATUS state and PC, IRQ_STATUS.STOPPED
+     - a CTRL.STOP that stops the program (in cycle W + 1)
+     - W + 3
+   * - STATUS state, abort cause and PC, IRQ_STATUS.ABORT
+     - an abort in cycle E
+     - E + 2
+   * - STATUS state and PC, IRQ_STATUS.HALT
+     - a HALT that executes in cycle E
+     - E + 2
+   * - STATUS PC while running
+     - the address in the execute stage in cycle c, or of the next
+       instruction when the stage is empty
+     - c + 2
+   * - IRQ_STATUS.SOFT, IRQ_CODE
+     - an IRQ that executes in cycle E
+     - E + 2
+   * - STATUS swap pending (set)
+     - a CTRL.SWAP
+     - W + 2
+   * - STATUS swap pending (clear), IRQ_STATUS.SWAP
+     - a swap that applies in cycle P
+     - P + 2
+   * - error counter, IRQ_STATUS.ERROR
+     - an event counted in cycle C
+     - C + 2
+   * - error counter (clear)
+     - a write with bit 0 set
+     - W + 2
+   * - IRQ_STATUS (clear)
+     - a W1C write
+     - W + 2
+
+A W1C write clears a bit for the events of cycles up to W - 1. An event in
+cycle W or later sets the bit again. A counter clear discards the events
+counted in cycle W, so a read at W + 2 returns 0 and the events of cycle W + 1
+on are returned from W + 3.
+
+STATUS.busy is the state of the datapath in the setup phase itself. It reads 1
+exactly when a swap pending in that cycle could not apply, and a MEASURE that
+executes in cycle M makes it read 1 from access phase M + 2. A swap that
+applies in cycle P therefore gives a read at P + 1 that shows busy 0 with the
+swap still pending. A shadow write at P + 1 is nevertheless accepted, because
+a write is checked against the swap pending in its own access phase.
 
 Shadow banks and swap
 ---------------------

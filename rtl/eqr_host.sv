@@ -139,7 +139,9 @@ module eqr_host
   logic                                      swap_pending_d;
 
   // Interrupts and peers
-  logic [          IRQ_W-1:0]                irq_set;
+  logic [          IRQ_W-1:0]                irq_sequencer_set;
+  logic [          IRQ_W-1:0]                irq_host_set;
+  logic [          IRQ_W-1:0]                irq_view;
   logic [          IRQ_W-1:0]                irq_clear;
   logic [          IRQ_W-1:0]                irq_status_q;
   logic [          IRQ_W-1:0]                irq_status_d;
@@ -274,7 +276,7 @@ module eqr_host
         // Shots still in the datapath would share their ids with the new ones
         host_apb_global_error = pwrite && (host_running || datapath_busy);
       end
-      WORD_IRQ_STATUS: host_apb_global_rdata[0+:IRQ_W] = irq_status_q;
+      WORD_IRQ_STATUS: host_apb_global_rdata[0+:IRQ_W] = irq_view;
       WORD_IRQ_ENABLE: host_apb_global_rdata[0+:IRQ_W] = irq_enable_q;
       WORD_IRQ_CODE: begin
         host_apb_global_rdata[7:0] = seq_host_irq_code_i;
@@ -343,23 +345,30 @@ module eqr_host
 
   // Interrupt status
   always_comb begin
-    irq_set = '0;
-    irq_set[IRQ_HALT] = seq_host_irq_halt_i;
-    irq_set[IRQ_ABORT] = seq_host_irq_abort_i;
-    irq_set[IRQ_SOFT] = seq_host_irq_soft_i;
-    irq_set[IRQ_ERROR] = counters_host_event;
-    irq_set[IRQ_SWAP] = swap_apply;
-    irq_set[IRQ_STOPPED] = seq_host_irq_stopped_i;
+    irq_sequencer_set = '0;
+    irq_sequencer_set[IRQ_HALT] = seq_host_irq_halt_i;
+    irq_sequencer_set[IRQ_ABORT] = seq_host_irq_abort_i;
+    irq_sequencer_set[IRQ_SOFT] = seq_host_irq_soft_i;
+    irq_sequencer_set[IRQ_STOPPED] = seq_host_irq_stopped_i;
   end
 
+  always_comb begin
+    irq_host_set = '0;
+    irq_host_set[IRQ_ERROR] = counters_host_event;
+    irq_host_set[IRQ_SWAP] = swap_apply;
+  end
+
+  // The sequencer registers its notices once before they arrive here, so they join the status
+  // one cycle early in the read view and in a clear. Every bit then reads set two cycles
+  // after its event, in step with STATUS and IRQ_CODE.
+  assign irq_view = irq_status_q | irq_sequencer_set;
   assign irq_clear = (apb_host_write_valid && (write_word == WORD_IRQ_STATUS)) ?
       apb_write_data[0+:IRQ_W] : '0;
-  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+  assign irq_status_d = (irq_view & ~irq_clear) | irq_host_set;
   assign irq_enable_d = (apb_host_write_valid && (write_word == WORD_IRQ_ENABLE)) ?
       apb_write_data[0+:IRQ_W] : irq_enable_q;
 
-  // The interrupt register follows the next status and enable, so irq_o matches the two
-  // registers in every cycle.
+  // Raise the interrupt from the values that a read in the same cycle returns
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= '0;
@@ -368,7 +377,7 @@ module eqr_host
     end else begin
       irq_status_q <= irq_status_d;
       irq_enable_q <= irq_enable_d;
-      irq_q        <= |(irq_status_d & irq_enable_d);
+      irq_q        <= |(irq_view & irq_enable_q);
     end
   end
 

@@ -44,6 +44,10 @@ module eqr_host_sva
     input logic                              counters_clear,
     input logic [        4:0]                clear_counter_index,
     input logic [        5:0]                irq_status_q,
+    input logic [        5:0]                irq_view,
+    input logic [        5:0]                irq_sequencer_set,
+    input logic [        5:0]                irq_host_set,
+    input logic [        5:0]                irq_clear,
     input logic [        5:0]                irq_enable_q,
     input logic                              irq_o,
 
@@ -196,7 +200,19 @@ module eqr_host_sva
 
   // Interrupt
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!checks_on_q) irq_o == |(irq_status_q & irq_enable_q));
+  assert property (@(posedge clk) disable iff (!checks_on_q) ##1 irq_o == $past(
+      |(irq_view & irq_enable_q)
+  ));
+
+  a_notice_sets_status :
+  assert property (@(posedge clk) disable iff (!checks_on_q) ##1 ($past(
+      irq_sequencer_set & ~irq_clear
+  ) & ~irq_status_q) == '0);
+
+  a_clear_before_notice :
+  assert property (@(posedge clk) disable iff (!checks_on_q) ##1 ($past(
+      irq_clear & ~irq_host_set
+  ) & irq_status_q) == '0);
 
   a_error_sets_status :
   assert property (@(posedge clk) disable iff (!checks_on_q)
@@ -257,6 +273,10 @@ bind eqr_host eqr_host_sva u_host_sva (
     .counters_clear            (counters_clear),
     .clear_counter_index       (clear_counter_index),
     .irq_status_q              (irq_status_q),
+    .irq_view                  (irq_view),
+    .irq_sequencer_set         (irq_sequencer_set),
+    .irq_host_set              (irq_host_set),
+    .irq_clear                 (irq_clear),
     .irq_enable_q              (irq_enable_q),
     .irq_o                     (irq_o),
     .host_link_peer_en_o       (host_link_peer_en_o)
