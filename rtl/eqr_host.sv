@@ -52,7 +52,8 @@ module eqr_host
     input  logic       [       7:0] seq_host_irq_code_i,
 
     // Link control
-    output logic [PEER_PORTS-1:0] host_link_peer_en_o,
+    output logic        [PEER_PORTS-1:0] host_link_peer_en_o,
+    output peer_delay_t [PEER_PORTS-1:0] host_link_peer_delay_o,
 
     // Error counter increments
     input err_inc_t acq_err_i,
@@ -82,6 +83,8 @@ module eqr_host
   localparam logic [GLOBAL_WORD_W-1:0] WORD_IRQ_ENABLE = 4'd7;
   localparam logic [GLOBAL_WORD_W-1:0] WORD_IRQ_CODE = 4'd8;
   localparam logic [GLOBAL_WORD_W-1:0] WORD_PEER_ENABLE = 4'd9;
+  localparam logic [GLOBAL_WORD_W-1:0] WORD_PEER_DELAY = 4'd10;
+  localparam int PEER_DELAY_STRIDE = 4;
 
   // CTRL bits
   localparam int CTRL_START = 0;
@@ -101,59 +104,60 @@ module eqr_host
   localparam logic [PEER_PORTS-1:0] PEER_MASK = (NUM_PEERS > 0) ? '1 : '0;
 
   // APB decode and register writes
-  logic                                      apb_host_write_valid;
-  logic                                      apb_bank_write_valid;
-  logic                                      apb_counters_write_valid;
-  logic [     APB_ADDR_W-1:0]                apb_write_addr;
-  logic [     APB_DATA_W-1:0]                apb_write_data;
-  logic [  GLOBAL_WORD_W-1:0]                write_word;
-  logic [  GLOBAL_WORD_W-1:0]                read_word;
-  logic [     APB_DATA_W-1:0]                host_apb_global_rdata;
-  logic                                      host_apb_global_error;
-  logic [     APB_DATA_W-1:0]                bank_apb_rdata;
-  logic                                      bank_apb_error;
-  logic [     APB_DATA_W-1:0]                host_apb_counter_rdata;
-  logic                                      host_apb_counter_error;
-  logic [COUNTER_INDEX_W-1:0]                read_counter_index;
-  logic [        NUM_ERR-1:0][ERR_CNT_W-1:0] counters_host_count;
-  logic                                      counters_host_event;
-  logic                                      counters_clear;
-  logic [COUNTER_INDEX_W-1:0]                clear_counter_index;
+  logic                                             apb_host_write_valid;
+  logic                                             apb_bank_write_valid;
+  logic                                             apb_counters_write_valid;
+  logic        [     APB_ADDR_W-1:0]                apb_write_addr;
+  logic        [     APB_DATA_W-1:0]                apb_write_data;
+  logic        [  GLOBAL_WORD_W-1:0]                write_word;
+  logic        [  GLOBAL_WORD_W-1:0]                read_word;
+  logic        [     APB_DATA_W-1:0]                host_apb_global_rdata;
+  logic                                             host_apb_global_error;
+  logic        [     APB_DATA_W-1:0]                bank_apb_rdata;
+  logic                                             bank_apb_error;
+  logic        [     APB_DATA_W-1:0]                host_apb_counter_rdata;
+  logic                                             host_apb_counter_error;
+  logic        [COUNTER_INDEX_W-1:0]                read_counter_index;
+  logic        [        NUM_ERR-1:0][ERR_CNT_W-1:0] counters_host_count;
+  logic                                             counters_host_event;
+  logic                                             counters_clear;
+  logic        [COUNTER_INDEX_W-1:0]                clear_counter_index;
 
   // Sequencer control
-  logic                                      seq_running;
-  logic                                      host_running;
-  logic                                      start_q;
-  logic                                      start_settle_q;
-  logic                                      stop_q;
-  logic [           PC_W-1:0]                start_pc_q;
-  logic                                      next_shot_valid_q;
-  logic [         SHOT_W-1:0]                next_shot_q;
-  logic [         SHOT_W-1:0]                next_shot_view;
+  logic                                             seq_running;
+  logic                                             host_running;
+  logic                                             start_q;
+  logic                                             start_settle_q;
+  logic                                             stop_q;
+  logic        [           PC_W-1:0]                start_pc_q;
+  logic                                             next_shot_valid_q;
+  logic        [         SHOT_W-1:0]                next_shot_q;
+  logic        [         SHOT_W-1:0]                next_shot_view;
 
   // Swap
-  logic                                      datapath_busy;
-  logic                                      swap_request;
-  logic                                      swap_apply;
-  logic                                      swap_pending_q;
-  logic                                      swap_pending_d;
+  logic                                             datapath_busy;
+  logic                                             swap_request;
+  logic                                             swap_apply;
+  logic                                             swap_pending_q;
+  logic                                             swap_pending_d;
 
   // Interrupts and peers
-  logic [          IRQ_W-1:0]                irq_sequencer_set;
-  logic [          IRQ_W-1:0]                irq_host_set;
-  logic [          IRQ_W-1:0]                irq_view;
-  logic [          IRQ_W-1:0]                irq_clear;
-  logic [          IRQ_W-1:0]                irq_status_q;
-  logic [          IRQ_W-1:0]                irq_status_d;
-  logic [          IRQ_W-1:0]                irq_enable_q;
-  logic [          IRQ_W-1:0]                irq_enable_d;
-  logic                                      irq_q;
-  logic [     PEER_PORTS-1:0]                peer_enable_q;
+  logic        [          IRQ_W-1:0]                irq_sequencer_set;
+  logic        [          IRQ_W-1:0]                irq_host_set;
+  logic        [          IRQ_W-1:0]                irq_view;
+  logic        [          IRQ_W-1:0]                irq_clear;
+  logic        [          IRQ_W-1:0]                irq_status_q;
+  logic        [          IRQ_W-1:0]                irq_status_d;
+  logic        [          IRQ_W-1:0]                irq_enable_q;
+  logic        [          IRQ_W-1:0]                irq_enable_d;
+  logic                                             irq_q;
+  logic        [     PEER_PORTS-1:0]                peer_enable_q;
+  peer_delay_t [     PEER_PORTS-1:0]                peer_delay_q;
 
   // Unused inputs
   // verilator lint_off UNUSEDSIGNAL
   // The slave takes an access on psel in either phase, and APB4 protection is not checked.
-  logic                                      unused_apb;
+  logic                                             unused_apb;
   assign unused_apb = penable ^ (^pprot);
   // verilator lint_on UNUSEDSIGNAL
 
@@ -283,6 +287,11 @@ module eqr_host
         host_apb_global_error = pwrite;
       end
       WORD_PEER_ENABLE: host_apb_global_rdata[0+:PEER_PORTS] = peer_enable_q;
+      WORD_PEER_DELAY: begin
+        for (int port = 0; port < PEER_PORTS; port++) begin
+          host_apb_global_rdata[PEER_DELAY_STRIDE*port+:PEER_DELAY_W] = peer_delay_q[port];
+        end
+      end
       default: host_apb_global_error = 1'b1;
     endcase
   end
@@ -325,6 +334,24 @@ module eqr_host
       peer_enable_q <= '0;
     end else if (apb_host_write_valid && (write_word == WORD_PEER_ENABLE)) begin
       peer_enable_q <= apb_write_data[0+:PEER_PORTS] & PEER_MASK;
+    end
+  end
+
+  // Write the delays of disabled ports
+  // An enabled port keeps its delay, so that a port never changes its delay while it takes
+  // frames.
+  for (genvar port = 0; port < PEER_PORTS; port++) begin : g_peer_delay
+    logic delay_write;
+
+    assign delay_write = apb_host_write_valid && (write_word == WORD_PEER_DELAY) &&
+        !peer_enable_q[port] && PEER_MASK[port];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        peer_delay_q[port] <= '0;
+      end else if (delay_write) begin
+        peer_delay_q[port] <= apb_write_data[PEER_DELAY_STRIDE*port+:PEER_DELAY_W];
+      end
     end
   end
 
@@ -389,6 +416,7 @@ module eqr_host
   assign host_seq_next_shot_valid_o = next_shot_valid_q;
   assign host_seq_next_shot_o = next_shot_q;
   assign host_link_peer_en_o = peer_enable_q;
+  assign host_link_peer_delay_o = peer_delay_q;
   assign irq_o = irq_q;
 
 endmodule

@@ -7,9 +7,10 @@ module eqr_link
     input logic rst_n,
 
     // Timebase and control
-    input logic [      TS_W-1:0] ts_i,
-    input logic [PEER_PORTS-1:0] host_link_peer_en_i,
-    input logic                  acq_link_tb_jump_i,
+    input logic        [      TS_W-1:0] ts_i,
+    input logic        [PEER_PORTS-1:0] host_link_peer_en_i,
+    input peer_delay_t [PEER_PORTS-1:0] host_link_peer_delay_i,
+    input logic                         acq_link_tb_jump_i,
 
     // Frames from and to the sequencer
     input  link_send_t                   seq_link_send_i,
@@ -275,5 +276,12 @@ module eqr_link
   end
 
   assign link_err_o = link_err_q;
+
+  // Port delays
+  // verilator lint_off UNUSEDSIGNAL
+  // The receive side does not apply the port delays yet, so the input is only terminated here.
+  logic unused_peer_delay;
+  assign unused_peer_delay = ^host_link_peer_delay_i;
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

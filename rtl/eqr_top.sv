@@ -23,9 +23,9 @@ module eqr_top
     output logic [          1:0] trig_offset_o,
 
     // Result link
-    output logic                                link_tx_valid_o,
-    output logic [   FRAME_W-1:0]               link_tx_data_o,
-    input  logic [PEER_PORTS-1:0]               link_rx_valid_i,
+    output logic                               link_tx_valid_o,
+    output logic [   FRAME_W-1:0]              link_tx_data_o,
+    input  logic [PEER_PORTS-1:0]              link_rx_valid_i,
     input  logic [PEER_PORTS-1:0][FRAME_W-1:0] link_rx_data_i,
 
     // APB4 slave
@@ -50,74 +50,75 @@ module eqr_top
     output logic irq_o
 );
 
-  logic                              rst_sync_n;
+  logic                         rst_sync_n;
 
   // Calibration
-  cfg_front_t                        host_acq_cfg_front;
-  cfg_nco_t    [   MAX_TONES-1:0]    host_demod_cfg_nco;
-  cfg_integ_t  [   MAX_TONES-1:0]    host_integ_cfg_integ;
-  cfg_disc_t   [   MAX_TONES-1:0]    host_disc_cfg_disc;
-  table_req_t                        host_integ_table;
-  logic        [             63:0]   integ_host_table_rdata;
-  logic                              host_integ_swap;
+  cfg_front_t                   host_acq_cfg_front;
+  cfg_nco_t    [ MAX_TONES-1:0] host_demod_cfg_nco;
+  cfg_integ_t  [ MAX_TONES-1:0] host_integ_cfg_integ;
+  cfg_disc_t   [ MAX_TONES-1:0] host_disc_cfg_disc;
+  table_req_t                   host_integ_table;
+  logic        [          63:0] integ_host_table_rdata;
+  logic                         host_integ_swap;
 
   // Front
-  logic        [        TS_W-1:0]    acq_demod_ts_s1;
-  cs_lanes_t   [   NUM_TONES-1:0]    acq_demod_lanes_s4;
-  prod_load_t  [   NUM_TONES-1:0]    acq_demod_load_s4;
-  acq_ctrl_t                         acq_demod_ctrl_s4;
-  cap_tap_t                          acq_stream_tap_s4;
-  null_evt_t                         acq_null;
-  logic                              acq_tb_jump;
-  logic                              acq_busy;
-  err_inc_t                          acq_err;
-  logic                              acq_seq_win_ready;
+  logic        [      TS_W-1:0] acq_demod_ts_s1;
+  cs_lanes_t   [ NUM_TONES-1:0] acq_demod_lanes_s4;
+  prod_load_t  [ NUM_TONES-1:0] acq_demod_load_s4;
+  acq_ctrl_t                    acq_demod_ctrl_s4;
+  cap_tap_t                     acq_stream_tap_s4;
+  null_evt_t                    acq_null;
+  logic                         acq_tb_jump;
+  logic                         acq_busy;
+  err_inc_t                     acq_err;
+  logic                         acq_seq_win_ready;
 
   // Demodulator, integrator and discriminator
-  wcyc_t                             demod_integ_wcyc_s6;
-  cplx_d_t     [   MAX_TONES-1:0]    demod_integ_data_s6;
-  logic                              demod_busy;
-  integ_res_t  [   MAX_TONES-1:0]    integ_disc_res_s8;
-  logic                              integ_busy;
-  result_t     [   MAX_TONES-1:0]    disc_result_s12;
-  logic                              disc_busy;
-  err_inc_t                          disc_err;
+  wcyc_t                        demod_integ_wcyc_s6;
+  cplx_d_t     [ MAX_TONES-1:0] demod_integ_data_s6;
+  logic                         demod_busy;
+  integ_res_t  [ MAX_TONES-1:0] integ_disc_res_s8;
+  logic                         integ_busy;
+  result_t     [ MAX_TONES-1:0] disc_result_s12;
+  logic                         disc_busy;
+  err_inc_t                     disc_err;
 
   // Sequencer
-  logic                              host_seq_start;
-  logic                              host_seq_stop;
-  logic        [        PC_W-1:0]    host_seq_start_pc;
-  logic                              host_seq_next_shot_valid;
-  logic        [      SHOT_W-1:0]    host_seq_next_shot;
-  table_req_t                        host_seq_prog;
-  logic        [             63:0]   seq_host_prog_rdata;
-  logic        [              1:0]   seq_host_state;
-  abort_e                            seq_host_abort_cause;
-  logic        [        PC_W-1:0]    seq_host_pc;
-  logic        [      SHOT_W-1:0]    seq_host_next_shot;
-  logic                              seq_host_irq_halt;
-  logic                              seq_host_irq_abort;
-  logic                              seq_host_irq_soft;
-  logic                              seq_host_irq_stopped;
-  logic        [              7:0]   seq_host_irq_code;
-  err_inc_t                          seq_err;
-  win_desc_t                         seq_acq_win;
-  logic                              seq_acq_win_valid;
-  logic                              seq_acq_trig_left_valid;
-  logic        [      SHOT_W-1:0]    seq_acq_trig_left_shot;
-  logic                              seq_acq_flush;
-  armed_shot_t                       seq_stream_armed;
-  link_send_t                        seq_link_send;
-  logic        [  PEER_PORTS-1:0]    seq_link_pop;
-  trig_t                             seq_trig;
+  logic                         host_seq_start;
+  logic                         host_seq_stop;
+  logic        [      PC_W-1:0] host_seq_start_pc;
+  logic                         host_seq_next_shot_valid;
+  logic        [    SHOT_W-1:0] host_seq_next_shot;
+  table_req_t                   host_seq_prog;
+  logic        [          63:0] seq_host_prog_rdata;
+  logic        [           1:0] seq_host_state;
+  abort_e                       seq_host_abort_cause;
+  logic        [      PC_W-1:0] seq_host_pc;
+  logic        [    SHOT_W-1:0] seq_host_next_shot;
+  logic                         seq_host_irq_halt;
+  logic                         seq_host_irq_abort;
+  logic                         seq_host_irq_soft;
+  logic                         seq_host_irq_stopped;
+  logic        [           7:0] seq_host_irq_code;
+  err_inc_t                     seq_err;
+  win_desc_t                    seq_acq_win;
+  logic                         seq_acq_win_valid;
+  logic                         seq_acq_trig_left_valid;
+  logic        [    SHOT_W-1:0] seq_acq_trig_left_shot;
+  logic                         seq_acq_flush;
+  armed_shot_t                  seq_stream_armed;
+  link_send_t                   seq_link_send;
+  logic        [PEER_PORTS-1:0] seq_link_pop;
+  trig_t                        seq_trig;
 
   // Stream and link
-  logic                              stream_seq_record_done;
-  logic                              stream_seq_shot_done;
-  err_inc_t                          stream_err;
-  peer_frame_t [  PEER_PORTS-1:0]    link_seq_head;
-  err_inc_t                          link_err;
-  logic        [  PEER_PORTS-1:0]    host_link_peer_en;
+  logic                         stream_seq_record_done;
+  logic                         stream_seq_shot_done;
+  err_inc_t                     stream_err;
+  peer_frame_t [PEER_PORTS-1:0] link_seq_head;
+  err_inc_t                     link_err;
+  logic        [PEER_PORTS-1:0] host_link_peer_en;
+  peer_delay_t [PEER_PORTS-1:0] host_link_peer_delay;
 
   // Reset release
   eqr_reset_sync u_reset_sync (
@@ -167,6 +168,7 @@ module eqr_top
       .seq_host_irq_stopped_i    (seq_host_irq_stopped),
       .seq_host_irq_code_i       (seq_host_irq_code),
       .host_link_peer_en_o       (host_link_peer_en),
+      .host_link_peer_delay_o    (host_link_peer_delay),
       .acq_err_i                 (acq_err),
       .disc_err_i                (disc_err),
       .seq_err_i                 (seq_err),
@@ -296,19 +298,20 @@ module eqr_top
   );
 
   eqr_link u_link (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .ts_i               (ts_i),
-      .host_link_peer_en_i(host_link_peer_en),
-      .acq_link_tb_jump_i (acq_tb_jump),
-      .seq_link_send_i    (seq_link_send),
-      .link_seq_head_o    (link_seq_head),
-      .seq_link_pop_i     (seq_link_pop),
-      .link_err_o         (link_err),
-      .link_tx_valid_o    (link_tx_valid_o),
-      .link_tx_data_o     (link_tx_data_o),
-      .link_rx_valid_i    (link_rx_valid_i),
-      .link_rx_data_i     (link_rx_data_i)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .ts_i                  (ts_i),
+      .host_link_peer_en_i   (host_link_peer_en),
+      .host_link_peer_delay_i(host_link_peer_delay),
+      .acq_link_tb_jump_i    (acq_tb_jump),
+      .seq_link_send_i       (seq_link_send),
+      .link_seq_head_o       (link_seq_head),
+      .seq_link_pop_i        (seq_link_pop),
+      .link_err_o            (link_err),
+      .link_tx_valid_o       (link_tx_valid_o),
+      .link_tx_data_o        (link_tx_data_o),
+      .link_rx_valid_i       (link_rx_valid_i),
+      .link_rx_data_i        (link_rx_data_i)
   );
 
   // Trigger port

@@ -52,11 +52,14 @@ module eqr_host_sva
     input logic                              irq_o,
 
     // Peers
-    input logic [PEER_PORTS-1:0] host_link_peer_en_o
+    input logic        [PEER_PORTS-1:0] host_link_peer_en_o,
+    input peer_delay_t [PEER_PORTS-1:0] host_link_peer_delay_o
 );
 
   localparam logic [1:0] SEQ_RUNNING = 2'd1;
   localparam logic [APB_ADDR_W-1:0] CTRL_ADDR = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] PEER_DELAY_ADDR = 16'h0028;
+  localparam int PEER_DELAY_STRIDE = 4;
   localparam int IRQ_ERROR = 3;
   localparam int IRQ_SWAP = 4;
 
@@ -64,10 +67,12 @@ module eqr_host_sva
   logic access;
   logic complete;
   logic datapath_busy;
+  logic delay_write;
 
   assign access = psel && penable;
   assign complete = psel && penable && pready;
   assign datapath_busy = acq_busy_i || demod_busy_i || integ_busy_i || disc_busy_i;
+  assign delay_write = complete && pwrite && !pslverr && (paddr == PEER_DELAY_ADDR);
 
   // Checks follow the reset
   // A flag stands in for rst_n in the properties, because Verilator reports a reset that is
@@ -239,6 +244,32 @@ module eqr_host_sva
   assert property (@(posedge clk) disable iff (!checks_on_q)
     (NUM_PEERS > 0) || (host_link_peer_en_o == '0));
 
+  // Peer delays
+  for (genvar port = 0; port < PEER_PORTS; port++) begin : g_peer_delay
+    if (port < NUM_PEERS) begin : g_present
+      a_delay_written_disabled :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        delay_write && !host_link_peer_en_o[port] |=>
+          host_link_peer_delay_o[port] == $past(
+          pwdata[PEER_DELAY_STRIDE*port+:PEER_DELAY_W]
+      ));
+
+      a_delay_kept_enabled :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        delay_write && host_link_peer_en_o[port] |=> $stable(
+          host_link_peer_delay_o[port]
+      ));
+
+      a_delay_only_written :
+      assert property (@(posedge clk) disable iff (!checks_on_q) !delay_write |=> $stable(
+          host_link_peer_delay_o[port]
+      ));
+    end else begin : g_absent
+      a_delay_absent_zero :
+      assert property (@(posedge clk) disable iff (!checks_on_q) host_link_peer_delay_o[port] == '0);
+    end
+  end
+
 endmodule
 
 bind eqr_host eqr_host_sva u_host_sva (
@@ -279,5 +310,6 @@ bind eqr_host eqr_host_sva u_host_sva (
     .irq_clear                 (irq_clear),
     .irq_enable_q              (irq_enable_q),
     .irq_o                     (irq_o),
-    .host_link_peer_en_o       (host_link_peer_en_o)
+    .host_link_peer_en_o       (host_link_peer_en_o),
+    .host_link_peer_delay_o    (host_link_peer_delay_o)
 );
