@@ -44,15 +44,22 @@ module eqr_host_sva
     input logic                              counters_clear,
     input logic [        4:0]                clear_counter_index,
     input logic [        5:0]                irq_status_q,
+    input logic [        5:0]                irq_view,
+    input logic [        5:0]                irq_sequencer_set,
+    input logic [        5:0]                irq_host_set,
+    input logic [        5:0]                irq_clear,
     input logic [        5:0]                irq_enable_q,
     input logic                              irq_o,
 
     // Peers
-    input logic [PEER_PORTS-1:0] host_link_peer_en_o
+    input logic        [PEER_PORTS-1:0] host_link_peer_en_o,
+    input peer_delay_t [PEER_PORTS-1:0] host_link_peer_delay_o
 );
 
   localparam logic [1:0] SEQ_RUNNING = 2'd1;
   localparam logic [APB_ADDR_W-1:0] CTRL_ADDR = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] PEER_DELAY_ADDR = 16'h0028;
+  localparam int PEER_DELAY_STRIDE = 4;
   localparam int IRQ_ERROR = 3;
   localparam int IRQ_SWAP = 4;
 
@@ -60,10 +67,12 @@ module eqr_host_sva
   logic access;
   logic complete;
   logic datapath_busy;
+  logic delay_write;
 
   assign access = psel && penable;
   assign complete = psel && penable && pready;
   assign datapath_busy = acq_busy_i || demod_busy_i || integ_busy_i || disc_busy_i;
+  assign delay_write = complete && pwrite && !pslverr && (paddr == PEER_DELAY_ADDR);
 
   // Checks follow the reset
   // A flag stands in for rst_n in the properties, because Verilator reports a reset that is
@@ -196,7 +205,19 @@ module eqr_host_sva
 
   // Interrupt
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!checks_on_q) irq_o == |(irq_status_q & irq_enable_q));
+  assert property (@(posedge clk) disable iff (!checks_on_q) ##1 irq_o == $past(
+      |(irq_view & irq_enable_q)
+  ));
+
+  a_notice_sets_status :
+  assert property (@(posedge clk) disable iff (!checks_on_q) ##1 ($past(
+      irq_sequencer_set & ~irq_clear
+  ) & ~irq_status_q) == '0);
+
+  a_clear_before_notice :
+  assert property (@(posedge clk) disable iff (!checks_on_q) ##1 ($past(
+      irq_clear & ~irq_host_set
+  ) & irq_status_q) == '0);
 
   a_error_sets_status :
   assert property (@(posedge clk) disable iff (!checks_on_q)
@@ -222,6 +243,32 @@ module eqr_host_sva
   a_peer_ports :
   assert property (@(posedge clk) disable iff (!checks_on_q)
     (NUM_PEERS > 0) || (host_link_peer_en_o == '0));
+
+  // Peer delays
+  for (genvar port = 0; port < PEER_PORTS; port++) begin : g_peer_delay
+    if (port < NUM_PEERS) begin : g_present
+      a_delay_written_disabled :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        delay_write && !host_link_peer_en_o[port] |=>
+          host_link_peer_delay_o[port] == $past(
+          pwdata[PEER_DELAY_STRIDE*port+:PEER_DELAY_W]
+      ));
+
+      a_delay_kept_enabled :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        delay_write && host_link_peer_en_o[port] |=> $stable(
+          host_link_peer_delay_o[port]
+      ));
+
+      a_delay_only_written :
+      assert property (@(posedge clk) disable iff (!checks_on_q) !delay_write |=> $stable(
+          host_link_peer_delay_o[port]
+      ));
+    end else begin : g_absent
+      a_delay_absent_zero :
+      assert property (@(posedge clk) disable iff (!checks_on_q) host_link_peer_delay_o[port] == '0);
+    end
+  end
 
 endmodule
 
@@ -257,7 +304,12 @@ bind eqr_host eqr_host_sva u_host_sva (
     .counters_clear            (counters_clear),
     .clear_counter_index       (clear_counter_index),
     .irq_status_q              (irq_status_q),
+    .irq_view                  (irq_view),
+    .irq_sequencer_set         (irq_sequencer_set),
+    .irq_host_set              (irq_host_set),
+    .irq_clear                 (irq_clear),
     .irq_enable_q              (irq_enable_q),
     .irq_o                     (irq_o),
-    .host_link_peer_en_o       (host_link_peer_en_o)
+    .host_link_peer_en_o       (host_link_peer_en_o),
+    .host_link_peer_delay_o    (host_link_peer_delay_o)
 );
