@@ -173,6 +173,26 @@ on record order, counters or program outcome.
      - A bad CRC before the base frame after reset, after an enable and after
        a jump marks the base frame LINK_CRC, so the peer WAIT takes its flag
        policy
+   * - ``window_flush_open``, ``window_flush_close``
+     - The window queue flushed by an abort or a host stop with 1 to 4
+       windows in it, one cycle before to two cycles after the head opens and
+       around the close of an open window with the next one back to back. The
+       last kept readout trigger is on the port in the flush cycle, and the
+       first discarded one moves to the output register in it. A program
+       restarted right after each flush either WAITs on every flushed shot
+       with a TRIG at RTIME + 3, or refills the queue with MEASUREs whose
+       execution cycles show in the next readout times, and in some runs
+       flushes again
+   * - ``window_flush_arm``
+     - The same flushes in the cycle of a MEASURE (host stop) and one and two
+       cycles after it, with every trigger queued or the first one gone
+   * - ``window_flush_jump``, ``window_flush_collision``
+     - Timebase jumps against the MEASUREs, the head opening and an open
+       window closing, and COLLISION windows at the head or behind a window
+       whose trigger is discarded
+   * - ``window_flush_jump_stall``
+     - A fifth MEASURE stalled on the full window queue when a jump retires
+       the four windows in it
 
 Coverage
 --------

@@ -1,0 +1,934 @@
+/* Eder-QRS window queue flush scenarios */
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "eqr_scn_lib.h"
+
+/* A long cable delay keeps windows queued well after their readout triggers have left */
+#define FLUSH_DELAY 150
+#define FLUSH_SAMPLES 1
+#define FLUSH_PULSE 48
+#define FLUSH_LONGEST 64
+#define FLUSH_FIRST 12
+#define FOLLOW_PC 64
+#define MAX_MAIN 6
+#define MAX_REFILL 4
+#define MAX_PLANS 64
+#define MAX_WORDS 64
+#define ORDER_TIME 900
+#define ORDER_MARK 0x3C
+#define WAIT_TIMEOUT 1000
+#define FAIL_CODE 0x7D
+#define STALL_MARGIN 6
+#define REFILL_GAP 3
+#define FILLER_REG 7
+#define NEVER (1 << 28)
+#define TS_START 0xF0000000LL
+#define JUMP_BASE 0xE0000000LL
+#define JUMP_STRIDE 0x01000000LL
+
+enum flush_kind { FLUSH_PROGRAM, FLUSH_LATE, FLUSH_ORDER, FLUSH_STOP, FLUSH_JUMP, FLUSH_JUMP_HALTED };
+enum follow_kind { FOLLOW_WATCH, FOLLOW_REFILL, FOLLOW_REFLUSH };
+enum window_kind { KIND_UNARMED, KIND_REAL, KIND_TIMED, KIND_ABORTED, KIND_TIMEBASE, KIND_COLLISION };
+
+static const char *const kind_names[] = {"unarmed", "real", "real TIMEBASE", "ABORTED", "TIMEBASE", "COLLISION"};
+static const char *const flush_names[] = {"PROGRAM abort", "LATE abort", "ORDER abort",
+                                          "host stop",     "jump",       "jump while halted"};
+static const char *const follow_names[] = {"WAIT on each shot", "refill", "refill and second flush"};
+
+/* Times are cycles after the TREF of the first program, whatever the timestamps after a jump */
+struct window_plan {
+  int t;
+  int offset;
+  int length;
+  int mask;
+  int arm;
+  int exec;
+  int64_t n0;
+  int64_t end;
+  int first;
+  int last;
+  int leave;
+  int kind;
+  int collide;
+  int left;
+  unsigned shot;
+};
+
+struct flush_plan {
+  char title[160];
+  char line[400];
+  int kind;
+  int at;
+  int follow;
+  int refill_wanted;
+  int refill_collide;
+  int reflush_delta;
+  int count;
+  struct window_plan main[MAX_MAIN];
+  int refills;
+  struct window_plan extra[MAX_REFILL];
+  int cursor;
+  int restart;
+  int reflush_at;
+  int occupancy;
+  int phase;
+  int armed;
+  int survivors;
+  int discarded;
+  unsigned first_shot;
+  uint32_t final_state;
+  uint32_t final_cause;
+  int final_pc;
+  int64_t jump_to;
+};
+
+static struct flush_plan plans[MAX_PLANS];
+static int plan_count;
+static unsigned next_shot;
+static int windows_armed;
+static int jumps_made;
+static int aborts;
+static int lates;
+static int orders;
+static int collisions;
+static int readouts_left;
+static int scenario_tones;
+static int occupancy_seen[5];
+static int phase_seen[5][4];
+
+/* Setup shared by the scenarios */
+static void load_calibration(void) {
+  int tones = EQR_NUM_TONES;
+  struct profile shape = {tones, FLUSH_LONGEST, 0, 0, 1, 0};
+  default_stim(tones, FLUSH_PULSE);
+  stim.ts_start = TS_START;
+  stim.delay_cycles = FLUSH_DELAY;
+  stim.delay_samples = FLUSH_SAMPLES;
+  stim.p_decay = 0.0;
+  derive_calibration(&shape);
+  note("loading calibration and kernels");
+  write_front();
+  for (int tone = 0; tone < tones; tone++) {
+    write_tone_registers(tone);
+    for (int index = 0; index < FLUSH_LONGEST; index++)
+      write_word(EQR_KERNEL(tone, index), kernel_word(&cal[tone], index));
+  }
+  write_reg(EQR_CTRL, EQR_CTRL_SWAP);
+  idle(8);
+  expect_reg(EQR_STATUS, 0, EQR_STATUS_SWAP_PENDING);
+  write_reg(EQR_IRQ_STATUS, 0x3Fu);
+  write_reg(EQR_NEXT_SHOT, 0);
+  scenario_tones = tones;
+  plan_count = 0;
+  next_shot = 0;
+  windows_armed = 0;
+  jumps_made = 0;
+  aborts = 0;
+  lates = 0;
+  orders = 0;
+  collisions = 0;
+  readouts_left = 0;
+  memset(occupancy_seen, 0, sizeof occupancy_seen);
+  memset(phase_seen, 0, sizeof phase_seen);
+}
+
+static void fail_plan(const struct flush_plan *plan, const char *what) {
+  fprintf(stderr, "flush: %s: %s\n", plan->title, what);
+  exit(1);
+}
+
+/* Tone masks that differ from window to window, so that a window taken for another shows */
+static int mask_variant(int index) {
+  static const int patterns[4] = {0xFF, 0x0F, 0xF0, 0x5A};
+  int mask = patterns[index & 3] & all_tones(scenario_tones);
+  return mask ? mask : all_tones(scenario_tones);
+}
+
+static int popcount(int mask) {
+  int count = 0;
+  for (; mask; mask &= mask - 1) count++;
+  return count;
+}
+
+static void place(struct window_plan *window) {
+  window->n0 = 4 * (int64_t)(window->t + FLUSH_DELAY) + window->offset + FLUSH_SAMPLES;
+  window->end = window->n0 + 4 * (int64_t)window->length - 1;
+  window->first = (int)(window->n0 >> 2);
+  window->last = (int)(window->end >> 2);
+}
+
+/* Earliest readout time whose window starts after the given last sample */
+static int time_after(int64_t end, int offset) {
+  int64_t limit = end - offset - FLUSH_SAMPLES;
+  int64_t floor4 = limit >= 0 ? limit / 4 : -((-limit + 3) / 4);
+  return (int)(floor4 - FLUSH_DELAY + 1);
+}
+
+/* Window queue entries taken in cycle c, counting one that leaves in c */
+static int taken(const struct window_plan *const *list, int count, int cycle) {
+  int entries = 0;
+  for (int index = 0; index < count; index++)
+    if (list[index]->exec < cycle && list[index]->leave >= cycle) entries++;
+  return entries;
+}
+
+static int free_cycle(const struct window_plan *const *list, int count, int cycle) {
+  while (taken(list, count, cycle) >= 4) cycle++;
+  return cycle;
+}
+
+/* First program: MEASUREs in order, then the flush */
+static void plan_begin(struct flush_plan *plan, int kind, int at) {
+  memset(plan, 0, sizeof *plan);
+  plan->kind = kind;
+  plan->at = at;
+  plan->cursor = kind == FLUSH_ORDER ? 3 : 2;
+}
+
+/* Cycles in which the windows armed so far leave the queue once a jump has retired them */
+static void leaves_after_jump(const struct flush_plan *plan, struct window_plan *copies) {
+  int previous = -1000;
+  for (int index = 0; index < plan->count; index++) {
+    struct window_plan *window = &copies[index];
+    *window = plan->main[index];
+    int ready;
+    if (window->first <= plan->at - 1)
+      ready = window->first + 1;
+    else
+      ready = window->exec + 3 > plan->at + (window->exec >= plan->at ? 3 : 1)
+                  ? window->exec + 3
+                  : plan->at + (window->exec >= plan->at ? 3 : 1);
+    int leave = window->exec + 1;
+    if (previous + 1 > leave) leave = previous + 1;
+    if (ready > leave) leave = ready;
+    window->leave = leave;
+    previous = leave;
+  }
+}
+
+/* Cycle in which the next MEASURE would execute. A jump retires the queued windows and the program runs
+   on for two cycles, so a stalled MEASURE can still take an entry that they free. */
+static int predict_exec(const struct flush_plan *plan, int arm) {
+  const struct window_plan *list[MAX_MAIN];
+  struct window_plan copies[MAX_MAIN];
+  int jump = (plan->kind == FLUSH_JUMP || plan->kind == FLUSH_JUMP_HALTED) && plan->at >= 0;
+  int cycle = plan->cursor;
+  if (arm > cycle) cycle = arm;
+  for (int index = 0; index < plan->count; index++) list[index] = &plan->main[index];
+  for (; !jump || cycle < plan->at; cycle++)
+    if (taken(list, plan->count, cycle) < 4) return cycle;
+  leaves_after_jump(plan, copies);
+  for (int index = 0; index < plan->count; index++) list[index] = &copies[index];
+  for (; cycle <= plan->at + 2; cycle++)
+    if (taken(list, plan->count, cycle) < 4) return cycle;
+  return NEVER;
+}
+
+static struct window_plan *add_window(struct flush_plan *plan, int t, int offset, int length, int mask, int arm) {
+  if (plan->count >= MAX_MAIN) fail_plan(plan, "too many windows");
+  if (arm >= 0 && arm < plan->cursor) fail_plan(plan, "arm cycle already passed");
+  int exec = predict_exec(plan, arm);
+  struct window_plan *window = &plan->main[plan->count++];
+  memset(window, 0, sizeof *window);
+  window->t = t;
+  window->offset = offset;
+  window->length = length;
+  window->mask = mask;
+  window->arm = arm;
+  window->exec = exec;
+  place(window);
+  window->leave = window->first + 1;
+  if (exec < NEVER && t < exec + 2) fail_plan(plan, "readout time too close to its MEASURE");
+  plan->cursor = exec + 1;
+  return window;
+}
+
+/* A window back to back after the previous one, or later */
+static struct window_plan *chain_window(struct flush_plan *plan, int earliest, int offset, int length, int mask,
+                                        int arm) {
+  const struct window_plan *previous = plan->count ? &plan->main[plan->count - 1] : 0;
+  int t = previous ? time_after(previous->end, offset) : earliest;
+  if (t < earliest) t = earliest;
+  int exec = predict_exec(plan, arm);
+  if (exec < NEVER && t < exec + 3) t = exec + 3;
+  return add_window(plan, t, offset, length, mask, arm);
+}
+
+/* Work out what the flush leaves, the cycles entries leave and the follow-up program */
+static void classify(struct flush_plan *plan) {
+  int jump = plan->kind == FLUSH_JUMP || plan->kind == FLUSH_JUMP_HALTED;
+  int cutoff = plan->kind == FLUSH_STOP ? plan->at : plan->kind == FLUSH_JUMP ? plan->at + 2 : plan->at - 1;
+  if (plan->kind == FLUSH_JUMP_HALTED) cutoff = 1 << 30;
+  int64_t previous_end = INT64_MIN;
+  int previous_leave = -1000;
+
+  plan->occupancy = 0;
+  for (int index = 0; index < plan->count; index++) {
+    const struct window_plan *window = &plan->main[index];
+    if (window->exec < plan->at && window->first + 1 >= plan->at) plan->occupancy++;
+  }
+
+  for (int index = 0; index < plan->count; index++) {
+    struct window_plan *window = &plan->main[index];
+    if (window->exec > cutoff) {
+      window->kind = KIND_UNARMED;
+      continue;
+    }
+    plan->armed++;
+    window->collide = window->n0 <= previous_end;
+    if (!window->collide) previous_end = window->end;
+    int ready;
+    if (!jump) {
+      window->left = window->t <= plan->at;
+      if (window->collide) {
+        window->kind = KIND_COLLISION;
+        ready = window->first + 1;
+      } else if (window->left) {
+        window->kind = KIND_REAL;
+        ready = window->first + 1;
+      } else {
+        window->kind = KIND_ABORTED;
+        ready = window->exec + 3 > plan->at + 1 ? window->exec + 3 : plan->at + 1;
+      }
+    } else {
+      window->left = window->t <= plan->at;
+      int retired = window->exec >= plan->at ? plan->at + 3 : plan->at + 1;
+      int retire_ready = window->exec + 3 > retired ? window->exec + 3 : retired;
+      if (window->first <= plan->at - 1 && !window->collide) {
+        window->kind = window->last >= plan->at ? KIND_TIMED : KIND_REAL;
+        ready = window->first + 1;
+      } else if (window->collide) {
+        window->kind = KIND_COLLISION;
+        ready = window->first + 1 < plan->at ? window->first + 1 : retire_ready;
+      } else {
+        window->kind = KIND_TIMEBASE;
+        ready = retire_ready;
+      }
+    }
+    int leave = window->exec + 1;
+    if (previous_leave + 1 > leave) leave = previous_leave + 1;
+    if (ready > leave) leave = ready;
+    window->leave = leave;
+    previous_leave = leave;
+    if (window->kind == KIND_REAL || window->kind == KIND_TIMED) plan->survivors++;
+    if (window->kind == KIND_ABORTED || window->kind == KIND_TIMEBASE) plan->discarded++;
+  }
+}
+
+/* Refill windows of the follow-up program */
+static void plan_follow(struct flush_plan *plan) {
+  int jump = plan->kind == FLUSH_JUMP || plan->kind == FLUSH_JUMP_HALTED;
+  if (plan->kind == FLUSH_STOP)
+    plan->restart = plan->at >= 4 ? plan->at + 1 : plan->at + 3;
+  else if (jump)
+    plan->restart = plan->at + 3;
+  else
+    plan->restart = plan->at + 1 > 3 ? plan->at + 1 : 3;
+  int tref = plan->restart + 1;
+  int cursor = plan->restart + 3;
+
+  /* Last window that the next one is judged against; a jump forgets every earlier one */
+  int64_t previous_end = INT64_MIN;
+  const struct window_plan *survivor = 0;
+  if (!jump) {
+    for (int index = 0; index < plan->count; index++) {
+      const struct window_plan *window = &plan->main[index];
+      if (window->kind == KIND_REAL) {
+        previous_end = window->end;
+        survivor = window;
+      }
+    }
+  }
+
+  const struct window_plan *list[MAX_MAIN + MAX_REFILL];
+  int listed = 0;
+  for (int index = 0; index < plan->count; index++)
+    if (plan->main[index].kind != KIND_UNARMED) list[listed++] = &plan->main[index];
+
+  int wanted = plan->refill_wanted;
+  if (plan->armed + wanted > 8) wanted = 8 - plan->armed;
+  if (plan->follow == FOLLOW_WATCH) wanted = 0;
+  plan->refills = 0;
+  for (int index = 0; index < wanted; index++) {
+    struct window_plan *window = &plan->extra[plan->refills];
+    memset(window, 0, sizeof *window);
+    int setref = cursor;
+    if (plan->follow == FOLLOW_REFILL) cursor++;
+    int exec = free_cycle(list, listed, cursor);
+    window->exec = exec;
+    window->offset = 0;
+    window->length = 32 + 8 * (index & 1);
+    window->mask = mask_variant(index + 1);
+    int t = exec + STALL_MARGIN;
+    if (previous_end != INT64_MIN) {
+      int after = time_after(previous_end, 0) + (index ? REFILL_GAP : 0);
+      if (after > t) t = after;
+    }
+    if (index == 0 && plan->refill_collide && survivor) {
+      int inside = survivor->t + 2;
+      if (inside >= exec + STALL_MARGIN && inside + 2 < survivor->t + survivor->length) t = inside;
+    }
+    window->t = t;
+    window->arm = t - (plan->follow == FOLLOW_REFILL ? setref : tref);
+    place(window);
+    window->collide = window->n0 <= previous_end;
+    window->kind = window->collide ? KIND_COLLISION : KIND_REAL;
+    if (!window->collide) previous_end = window->end;
+    int leave = window->first + 1;
+    if (listed && list[listed - 1]->leave + 1 > leave) leave = list[listed - 1]->leave + 1;
+    window->leave = leave;
+    list[listed++] = window;
+    plan->refills++;
+    cursor = exec + 1;
+  }
+
+  /* Second flush */
+  if (plan->follow == FOLLOW_REFLUSH) {
+    int anchor = -1;
+    for (int index = 1; index < plan->count && anchor < 0; index++)
+      if (plan->main[index].kind == KIND_ABORTED && plan->main[index - 1].kind == KIND_REAL &&
+          plan->main[index].leave >= cursor)
+        anchor = plan->main[index].leave;
+    if (anchor < 0 && survivor && survivor->first >= cursor) anchor = survivor->first;
+    if (anchor < 0 && plan->refills) anchor = plan->extra[0].t;
+    if (anchor < 0) anchor = cursor;
+    int at = anchor + plan->reflush_delta;
+    if (at < cursor) at = cursor;
+    plan->reflush_at = at;
+    for (int index = 0; index < plan->refills; index++) {
+      struct window_plan *window = &plan->extra[index];
+      window->left = window->t <= at;
+      if (window->kind == KIND_REAL && !window->left) window->kind = KIND_ABORTED;
+    }
+    plan->final_state = EQR_STATE_ABORTED;
+    plan->final_cause = EQR_ABORT_PROGRAM;
+  } else {
+    for (int index = 0; index < plan->refills; index++) plan->extra[index].left = 1;
+    plan->final_state = EQR_STATE_HALTED;
+    plan->final_cause = EQR_ABORT_NONE;
+  }
+}
+
+/* Program assembly */
+static int emit_first(const struct flush_plan *plan, uint64_t *words) {
+  int count = 0;
+  int cursor = 2;
+  if (plan->kind == FLUSH_ORDER) {
+    words[count++] = ins_trig(BASE_TREF, ORDER_TIME, MARKER_CHANNEL, ORDER_MARK, 0);
+    cursor++;
+  }
+  for (int index = 0; index < plan->count; index++) {
+    const struct window_plan *window = &plan->main[index];
+    if (window->arm > cursor) words[count++] = ins_waituntil((uint32_t)(window->arm - 1));
+    words[count++] = ins_measure(BASE_TREF, (uint32_t)window->t, window->offset, 0, window->mask, window->length);
+    cursor = window->exec + 1;
+  }
+  switch (plan->kind) {
+    case FLUSH_PROGRAM:
+    case FLUSH_LATE:
+    case FLUSH_ORDER:
+      if (plan->at < cursor) fail_plan(plan, "flush before the last MEASURE");
+      if (plan->at > cursor) words[count++] = ins_waituntil((uint32_t)(plan->at - 1));
+      if (plan->kind == FLUSH_PROGRAM) words[count++] = EQR_F_OP(15);
+      if (plan->kind == FLUSH_LATE) words[count++] = ins_trig(BASE_TREF, 0, MARKER_CHANNEL, ORDER_MARK + 1, 0);
+      if (plan->kind == FLUSH_ORDER)
+        words[count++] = ins_trig(BASE_TREF, ORDER_TIME, MARKER_CHANNEL, ORDER_MARK + 2, 0);
+      words[count++] = ins_halt();
+      break;
+    case FLUSH_STOP:
+    case FLUSH_JUMP:
+      words[count] = ins_jump(count);
+      count++;
+      break;
+    default:
+      words[count++] = ins_halt();
+      break;
+  }
+  return count;
+}
+
+static int marker_clear(const struct flush_plan *plan, int time) {
+  for (int index = 0; index < plan->refills; index++) {
+    int distance = time - plan->extra[index].t;
+    if (distance > -4 && distance < 4) return 0;
+  }
+  return 1;
+}
+
+static int mark_code(int run, int index) { return 0x80 | ((run * 8 + index) & 0x7F); }
+
+static int emit_follow(struct flush_plan *plan, int run, uint64_t *words) {
+  int count = 0;
+  int tref = plan->restart + 1;
+
+  if (plan->follow == FOLLOW_WATCH) {
+    int order[MAX_MAIN];
+    int ordered = 0;
+    for (int pass = 0; pass < 2; pass++) {
+      for (int index = 0; index < plan->count; index++) {
+        int kind = plan->main[index].kind;
+        int null = kind == KIND_ABORTED || kind == KIND_TIMEBASE || kind == KIND_COLLISION;
+        if (kind != KIND_UNARMED && null == !pass) order[ordered++] = index;
+      }
+    }
+    for (int index = 0; index < plan->count; index++)
+      if (plan->main[index].kind != KIND_UNARMED) words[count++] = ins_set(index, (int)plan->main[index].shot);
+    int fail = count + 2 * ordered + 1;
+    for (int index = 0; index < ordered; index++) {
+      const struct window_plan *window = &plan->main[order[index]];
+      words[count++] = ins_wait(order[index], window->mask, WAIT_TIMEOUT, FOLLOW_PC + fail);
+      words[count++] = ins_trig(BASE_RTIME, 3, MARKER_CHANNEL, mark_code(run, index), 0);
+    }
+    words[count++] = ins_halt();
+    words[count++] = ins_irq(FAIL_CODE);
+    words[count++] = ins_halt();
+    return count;
+  }
+
+  if (plan->follow == FOLLOW_REFILL) {
+    for (int index = 0; index < plan->refills; index++) {
+      const struct window_plan *window = &plan->extra[index];
+      words[count++] = ins_setref(BASE_NOW, 0);
+      words[count++] = ins_measure(BASE_TREF, (uint32_t)window->arm, window->offset, 6, window->mask, window->length);
+    }
+
+    /* Place the marker clear of every readout time, so that it never meets one */
+    int last_exec = plan->refills ? plan->extra[plan->refills - 1].exec : plan->restart + 2;
+    int mark = 3;
+    while (!marker_clear(plan, last_exec + 1 + mark)) mark++;
+    words[count++] = ins_setref(BASE_NOW, 0);
+    words[count++] = ins_trig(BASE_TREF, (uint32_t)mark, MARKER_CHANNEL, mark_code(run, 7), 0);
+    words[count++] = ins_halt();
+    return count;
+  }
+
+  for (int index = 0; index < plan->refills; index++) {
+    const struct window_plan *window = &plan->extra[index];
+    words[count++] = ins_measure(BASE_RTIME, (uint32_t)window->arm, window->offset, 6, window->mask, window->length);
+  }
+  int cursor = plan->refills ? plan->extra[plan->refills - 1].exec + 1 : plan->restart + 3;
+  if (plan->reflush_at > cursor) words[count++] = ins_waituntil((uint32_t)(plan->reflush_at - 1 - tref));
+  plan->final_pc = FOLLOW_PC + count;
+  words[count++] = EQR_F_OP(15);
+  words[count++] = ins_halt();
+  return count;
+}
+
+/* Host operations on a known timeline, counted in cycles after the first TREF */
+static int host;
+
+static void host_until(int cycle) {
+  if (cycle < host) {
+    fprintf(stderr, "flush: host schedule behind by %d cycles\n", host - cycle);
+    exit(1);
+  }
+  if (cycle > host) idle(cycle - host);
+  host = cycle;
+}
+
+static void host_write(uint32_t addr, uint32_t data) {
+  write_reg(addr, data);
+  host += 2;
+}
+
+static const char *relation(const struct flush_plan *plan) {
+  static char text[96];
+  const struct window_plan *head = 0;
+  for (int index = 0; index < plan->count && !head; index++)
+    if (plan->main[index].exec < plan->at && plan->main[index].first + 1 >= plan->at) head = &plan->main[index];
+  if (!head) {
+    snprintf(text, sizeof text, "queue empty");
+    return text;
+  }
+  snprintf(text, sizeof text, "head opens %d cycles after the flush", head->first - plan->at);
+  return text;
+}
+
+/* Run one plan: first program, flush, follow-up program, drain */
+static void run_plan(struct flush_plan *plan) {
+  int run = plan_count - 1;
+  classify(plan);
+  plan_follow(plan);
+
+  plan->first_shot = next_shot;
+  plan->phase = windows_armed & 3;
+  for (int index = 0; index < plan->count; index++)
+    if (plan->main[index].kind != KIND_UNARMED) plan->main[index].shot = (next_shot++) & 0xFFFF;
+  for (int index = 0; index < plan->refills; index++) plan->extra[index].shot = (next_shot++) & 0xFFFF;
+  windows_armed += plan->armed + plan->refills;
+  if (plan->occupancy <= 4) {
+    occupancy_seen[plan->occupancy]++;
+    phase_seen[plan->occupancy][plan->phase]++;
+  }
+
+  for (int index = 0; index < plan->count; index++) {
+    const struct window_plan *window = &plan->main[index];
+    if (window->kind == KIND_COLLISION) collisions++;
+    if (window->kind != KIND_UNARMED && window->left) readouts_left++;
+  }
+  for (int index = 0; index < plan->refills; index++) {
+    if (plan->extra[index].kind == KIND_COLLISION) collisions++;
+    if (plan->extra[index].left) readouts_left++;
+  }
+  if (plan->kind == FLUSH_PROGRAM || plan->kind == FLUSH_LATE || plan->kind == FLUSH_ORDER ||
+      plan->kind == FLUSH_JUMP)
+    aborts++;
+  if (plan->follow == FOLLOW_REFLUSH) aborts++;
+  lates += plan->kind == FLUSH_LATE;
+  orders += plan->kind == FLUSH_ORDER;
+
+  uint64_t first[MAX_WORDS];
+  uint64_t follow[MAX_WORDS];
+  int first_count = emit_first(plan, first);
+  int follow_count = emit_follow(plan, run, follow);
+  if (first_count > FOLLOW_PC || follow_count > MAX_WORDS) fail_plan(plan, "program too long");
+
+  snprintf(plan->line, sizeof plan->line,
+           "run %d: %s, %s at +%d, %d armed (%d left, %d discarded), occupancy %d, phase %d, %s, %s", run,
+           plan->title, flush_names[plan->kind], plan->at, plan->armed, plan->survivors, plan->discarded,
+           plan->occupancy, plan->phase, relation(plan), follow_names[plan->follow]);
+  note(plan->line);
+
+  load_program(first, first_count);
+  for (int index = 0; index < follow_count; index++) write_word(EQR_PROG(FOLLOW_PC + index), follow[index]);
+  write_reg(EQR_START_PC, 0);
+  write_reg(EQR_CTRL, EQR_CTRL_START);
+  host = 0;
+
+  /* Restart as soon as the flush allows, so that the follow-up program sees the queue it left */
+  int early = plan->kind == FLUSH_STOP ? plan->at >= 4 : plan->kind >= FLUSH_JUMP ? plan->at >= 2 : 1;
+  if (early) host_write(EQR_START_PC, FOLLOW_PC);
+  if (plan->kind == FLUSH_STOP) {
+    host_until(plan->at - 2);
+    host_write(EQR_CTRL, EQR_CTRL_STOP);
+  }
+  if (plan->kind == FLUSH_JUMP || plan->kind == FLUSH_JUMP_HALTED) {
+    host_until(plan->at);
+    plan->jump_to = JUMP_BASE - JUMP_STRIDE * jumps_made++;
+    jump_timebase((uint32_t)plan->jump_to);
+  }
+  if (!early) host_write(EQR_START_PC, FOLLOW_PC);
+  host_until(plan->restart - 1);
+  host_write(EQR_CTRL, EQR_CTRL_START);
+
+  idle(4);
+  wait_halt(30000, plan->final_state);
+  if (plan->final_state == EQR_STATE_ABORTED)
+    expect_reg(EQR_STATUS,
+               EQR_STATE_ABORTED | plan->final_cause << EQR_STATUS_CAUSE_SHIFT |
+                   (uint32_t)plan->final_pc << EQR_STATUS_PC_SHIFT,
+               EQR_STATUS_STATE_MASK | EQR_STATUS_CAUSE_MASK << EQR_STATUS_CAUSE_SHIFT |
+                   EQR_STATUS_PC_MASK << EQR_STATUS_PC_SHIFT);
+  drain(30000);
+}
+
+static struct flush_plan *new_plan(int kind, int at, int follow) {
+  if (plan_count >= MAX_PLANS) {
+    fprintf(stderr, "flush: too many runs\n");
+    exit(1);
+  }
+  struct flush_plan *plan = &plans[plan_count++];
+  plan_begin(plan, kind, at);
+  plan->follow = follow;
+  plan->refill_wanted = 1 + plan_count % 4;
+  plan->refill_collide = plan_count & 1;
+  plan->reflush_delta = plan_count % 3 - 1;
+  return plan;
+}
+
+static void finish_counters(void) {
+  expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
+  expect_reg(EQR_ERR(EQR_ERR_ABORTED), (uint32_t)aborts, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_LATE), (uint32_t)lates, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_ORDER), (uint32_t)orders, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_TIMEBASE), (uint32_t)jumps_made, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_COLLISION), (uint32_t)collisions, 0xFFFFFFFFu);
+  expect_reg(EQR_NEXT_SHOT, next_shot & 0xFFFFu, 0xFFFFFFFFu);
+  int records = 0;
+  for (int run = 0; run < plan_count; run++) {
+    const struct flush_plan *plan = &plans[run];
+    for (int index = 0; index < plan->count; index++)
+      if (plan->main[index].kind != KIND_UNARMED) records += popcount(plan->main[index].mask);
+    for (int index = 0; index < plan->refills; index++) records += popcount(plan->extra[index].mask);
+  }
+  expected_records = records;
+}
+
+/* Scenario checks on the records */
+static void check_window(int run, const char *role, const struct window_plan *window) {
+  const struct seen_record *list[EQR_STIM_TONES];
+  int count = records_of_shot(window->shot, list, EQR_STIM_TONES);
+  int want = popcount(window->mask);
+  checkf(count == want, "run %d: %s shot %u has %d records, expected %d", run, role, window->shot, count, want);
+  const unsigned nulls = EQR_FLAG_COLLISION | EQR_FLAG_ABORTED | EQR_FLAG_TIMEBASE;
+  for (int index = 0; index < count && index < EQR_STIM_TONES; index++) {
+    uint64_t beat0 = list[index]->beat0;
+    unsigned flags = REC_FLAGS(beat0);
+    int tone = REC_TONE(beat0);
+    int good = (window->mask >> tone) & 1;
+    switch (window->kind) {
+      case KIND_REAL:
+        good = good && (flags & nulls) == 0 && REC_CYCLE(beat0) == window->length - 1;
+        break;
+      case KIND_TIMED:
+        good = good && (flags & nulls) == EQR_FLAG_TIMEBASE && REC_CYCLE(beat0) == window->length - 1;
+        break;
+      default: {
+        unsigned cause = window->kind == KIND_ABORTED    ? EQR_FLAG_ABORTED
+                         : window->kind == KIND_TIMEBASE ? EQR_FLAG_TIMEBASE
+                                                         : EQR_FLAG_COLLISION;
+        good = good && flags == cause && REC_STATE(beat0) == STATE_NONE && REC_CONF(beat0) == 0 &&
+               REC_CYCLE(beat0) == 0 && list[index]->beat1 == 0;
+        break;
+      }
+    }
+    if (!good) {
+      checkf(0, "run %d: %s shot %u tone %d is not %s: flags 0x%03x, cycle %d, length %d", run, role, window->shot,
+             tone, kind_names[window->kind], flags, REC_CYCLE(beat0), window->length);
+      return;
+    }
+  }
+}
+
+static void finish_flush(void) {
+  for (int run = 0; run < plan_count; run++) {
+    const struct flush_plan *plan = &plans[run];
+    for (int index = 0; index < plan->count; index++)
+      if (plan->main[index].kind != KIND_UNARMED) check_window(run, "flushed", &plan->main[index]);
+    for (int index = 0; index < plan->refills; index++) check_window(run, "refill", &plan->extra[index]);
+  }
+
+  /* Records leave in shot order, and in tone order within a shot */
+  for (int index = 1; index < seen_record_count(); index++) {
+    uint64_t before = seen_record_at(index - 1)->beat0;
+    uint64_t after = seen_record_at(index)->beat0;
+    unsigned step = (REC_SHOT(after) - REC_SHOT(before)) & 0xFFFF;
+    int ordered = step == 1 || (step == 0 && REC_TONE(after) > REC_TONE(before));
+    if (!ordered) {
+      checkf(0, "record %d (shot %u tone %d) follows shot %u tone %d", index, REC_SHOT(after), REC_TONE(after),
+             REC_SHOT(before), REC_TONE(before));
+      break;
+    }
+  }
+
+  int readouts = seen_triggers_on(READOUT_CHANNEL, -1, 0);
+  checkf(readouts == readouts_left, "%d readout triggers left, expected %d", readouts, readouts_left);
+  report("flush occupancy reached: 0 in %d runs, 1 in %d, 2 in %d, 3 in %d, 4 in %d", occupancy_seen[0],
+         occupancy_seen[1], occupancy_seen[2], occupancy_seen[3], occupancy_seen[4]);
+  for (int occupancy = 1; occupancy <= 4; occupancy++)
+    report("occupancy %d by windows armed before, mod 4: %d %d %d %d", occupancy, phase_seen[occupancy][0],
+           phase_seen[occupancy][1], phase_seen[occupancy][2], phase_seen[occupancy][3]);
+}
+
+/* Flush around the opening of the head window: k windows, the first s of them with their readout
+   triggers gone. The last of those is on the port in the flush cycle when delta is odd, and the first
+   discarded trigger always moves to the output register in the flush cycle. */
+static const int open_kinds[4] = {FLUSH_PROGRAM, FLUSH_STOP, FLUSH_LATE, FLUSH_ORDER};
+
+static void build_window_flush_open(void) {
+  load_calibration();
+  for (int count = 1; count <= 4; count++) {
+    for (int left = 1; left <= count; left++) {
+      for (int delta = -1; delta <= 2; delta++) {
+        int kind = open_kinds[(delta + 1 + count) & 3];
+        struct flush_plan *plan = new_plan(kind, -1, (count + left + delta + 3) % 3);
+        snprintf(plan->title, sizeof plan->title, "%d windows, %d triggers gone, flush at F%+d", count, left, delta);
+        struct window_plan *head = add_window(plan, FLUSH_FIRST, (left + count) & 3, 32 + 4 * (count & 3),
+                                              mask_variant(left), -1);
+        plan->at = head->first + delta;
+        for (int index = 1; index < count; index++) {
+          int offset = (index + left + count) & 3;
+          int length = 32 + 4 * ((index + count) & 3);
+          int earliest = index == left ? plan->at + 1 : 0;
+          struct window_plan *window = chain_window(plan, earliest, offset, length, mask_variant(index + left), -1);
+          if (index == left - 1 && (delta & 1) && window->t < plan->at) {
+            plan->count--;
+            plan->cursor = window->exec;
+            add_window(plan, plan->at, offset, length, mask_variant(index + left), -1);
+          }
+        }
+        for (int index = 0; index < count; index++) {
+          int gone = plan->main[index].t <= plan->at;
+          if (gone != (index < left)) fail_plan(plan, "survivor layout");
+        }
+        run_plan(plan);
+      }
+    }
+  }
+  finish_counters();
+}
+
+/* Flush around the close of an open window, with 1 to 4 windows queued behind it. Window 1 starts
+   back to back after it when its trigger is gone, so the flush also meets window 1 opening. */
+static void build_window_flush_close(void) {
+  load_calibration();
+  static const int close_kinds[3] = {FLUSH_STOP, FLUSH_PROGRAM, FLUSH_ORDER};
+  int combination = 0;
+  for (int queued = 1; queued <= 4; queued++) {
+    for (int left = 0; left <= queued; left++) {
+      for (int delta = -1; delta <= 1; delta++) {
+        int kind = close_kinds[(combination + delta + 1) % 3];
+        struct flush_plan *plan = new_plan(kind, -1, (combination + delta + 1) % 3);
+        combination++;
+        snprintf(plan->title, sizeof plan->title, "flush at E%+d of an open window, %d queued, %d triggers gone", delta,
+                 queued, left);
+        struct window_plan *open = add_window(plan, FLUSH_FIRST, 1, 48, mask_variant(queued), -1);
+        plan->at = open->last + delta;
+        for (int index = 1; index <= queued; index++) {
+          int offset = (index + left) & 3;
+          if (index == 1 && left > 0) offset = 1 + (delta & 1) * 2;
+          int length = 32 + 4 * ((index + left) % 3);
+          int earliest = index == left + 1 ? plan->at + 1 : 0;
+          chain_window(plan, earliest, offset, length, mask_variant(index + queued + left), -1);
+        }
+        int fits = 1;
+        for (int index = 1; index <= queued; index++) {
+          int gone = plan->main[index].t <= plan->at;
+          if (gone != (index <= left)) fits = 0;
+        }
+        if (!fits) fail_plan(plan, "survivor layout");
+        run_plan(plan);
+      }
+    }
+  }
+  finish_counters();
+}
+
+/* Flush next to a MEASURE: in its cycle (stop), one and two cycles after it, with every trigger still
+   queued or with the first window's trigger gone */
+struct arm_case {
+  int kind;
+  int delta;
+};
+
+static const struct arm_case arm_cases[] = {
+    {FLUSH_STOP, 0}, {FLUSH_STOP, 1}, {FLUSH_STOP, 2}, {FLUSH_PROGRAM, 1}, {FLUSH_PROGRAM, 2}, {FLUSH_LATE, 1},
+};
+
+#define ARM_CASES ((int)(sizeof arm_cases / sizeof arm_cases[0]))
+
+static void build_window_flush_arm(void) {
+  load_calibration();
+  for (int gone = 0; gone <= 1; gone++) {
+    for (int count = 1; count <= 4; count++) {
+      for (int item = 0; item < ARM_CASES; item++) {
+        const struct arm_case *entry = &arm_cases[item];
+        struct flush_plan *plan = new_plan(entry->kind, -1, (count + item + gone) % 3);
+        snprintf(plan->title, sizeof plan->title, "%d windows, last MEASURE %d cycles before the flush%s", count,
+                 entry->delta, gone ? ", first trigger gone" : "");
+        if (gone) {
+          add_window(plan, 4, 2, 32, mask_variant(count), -1);
+          for (int index = 1; index < count; index++)
+            chain_window(plan, 40 + 8 * index, (index + count) & 3, 32 + 8 * (index & 1), mask_variant(index + count),
+                         index == 1 ? 8 : -1);
+        } else {
+          for (int index = 0; index < count; index++)
+            chain_window(plan, 40, (index + count) & 3, 32 + 8 * (index & 1), mask_variant(index + count), -1);
+        }
+        plan->at = plan->main[plan->count - 1].exec + entry->delta;
+        run_plan(plan);
+      }
+    }
+  }
+  finish_counters();
+}
+
+/* Timebase jumps: against the MEASUREs, against the head opening and against an open window closing.
+   Every jump goes backwards, so that a MEASURE in the two cycles after it still finds its time ahead. */
+static void build_window_flush_jump(void) {
+  load_calibration();
+  for (int count = 1; count <= 4; count++) {
+    for (int lag = -1; lag <= 3; lag++) {
+      int last = count + 1;
+      if (last - lag < 0) continue;
+      struct flush_plan *plan = new_plan(FLUSH_JUMP, last - lag, (count + lag + 3) % 3);
+      snprintf(plan->title, sizeof plan->title, "%d windows, last MEASURE at J%+d", count, lag);
+      for (int index = 0; index < count; index++)
+        chain_window(plan, 40, (index + count) & 3, 32 + 8 * (index & 1), mask_variant(index + count), -1);
+      run_plan(plan);
+    }
+  }
+  for (int count = 1; count <= 4; count++) {
+    for (int delta = -1; delta <= 2; delta++) {
+      int kind = (count + delta) & 1 ? FLUSH_JUMP_HALTED : FLUSH_JUMP;
+      struct flush_plan *plan = new_plan(kind, -1, (count + delta + 4) % 3);
+      snprintf(plan->title, sizeof plan->title, "%d windows, jump at F%+d", count, delta);
+      for (int index = 0; index < count; index++)
+        chain_window(plan, FLUSH_FIRST, (index + delta + 1) & 3, 32 + 4 * (index & 3), mask_variant(index + delta), -1);
+      plan->at = plan->main[0].first + delta;
+      run_plan(plan);
+    }
+  }
+  for (int queued = 1; queued <= 3; queued++) {
+    for (int delta = -1; delta <= 1; delta++) {
+      struct flush_plan *plan = new_plan(FLUSH_JUMP, -1, (queued + delta + 1) % 3);
+      snprintf(plan->title, sizeof plan->title, "jump at E%+d of an open window, %d queued", delta, queued);
+      struct window_plan *open = add_window(plan, FLUSH_FIRST, 1, 48, mask_variant(queued), -1);
+      for (int index = 1; index <= queued; index++)
+        chain_window(plan, 0, (index + 1) & 3, 32 + 4 * (index & 1), mask_variant(index), -1);
+      plan->at = open->last + delta;
+      run_plan(plan);
+    }
+  }
+  finish_counters();
+}
+
+/* A fifth MEASURE stalled on the full queue when a jump retires the four windows in it. The program runs
+   on for two cycles after the jump, so the MEASURE takes an entry if a retired window leaves in time. */
+static void build_window_flush_jump_stall(void) {
+  load_calibration();
+  for (int jump = 4; jump <= 9; jump++) {
+    struct flush_plan *plan = new_plan(FLUSH_JUMP, jump, (jump + 1) % 3);
+    snprintf(plan->title, sizeof plan->title, "4 windows and a fifth MEASURE stalled on the full queue");
+    for (int index = 0; index < 5; index++)
+      chain_window(plan, 40, (index + jump) & 3, 32 + 8 * (index & 1), mask_variant(index + jump), -1);
+    run_plan(plan);
+  }
+  finish_counters();
+}
+
+/* COLLISION windows in the queue at a flush: one inside a long open window at the head, and one armed
+   behind a window whose trigger the flush discards while its own trigger has already left */
+static void build_window_flush_collision(void) {
+  load_calibration();
+  static const int inside_kinds[3] = {FLUSH_PROGRAM, FLUSH_STOP, FLUSH_JUMP};
+  for (int item = 0; item < 3; item++) {
+    for (int delta = 0; delta <= 2; delta++) {
+      struct flush_plan *plan = new_plan(inside_kinds[item], -1, (item + delta) % 3);
+      snprintf(plan->title, sizeof plan->title, "COLLISION window at the head, flush at F%+d of it", delta - 1);
+      struct window_plan *open = add_window(plan, FLUSH_FIRST, 0, 64, mask_variant(item), -1);
+      struct window_plan *inside = add_window(plan, FLUSH_FIRST + 20, 1, 32, mask_variant(item + 1), -1);
+      plan->at = inside->first + delta - 1;
+      add_window(plan, time_after(open->end, 0), 0, 32, mask_variant(item + 2), -1);
+      chain_window(plan, plan->at + 1, 2, 36, mask_variant(item + 3), -1);
+      run_plan(plan);
+    }
+  }
+  static const int behind_at[3] = {80, 110, 139};
+  for (int item = 0; item < 3; item++) {
+    for (int stop = 0; stop <= 1; stop++) {
+      struct flush_plan *plan = new_plan(stop ? FLUSH_STOP : FLUSH_PROGRAM, behind_at[item], (item + stop) % 3);
+      snprintf(plan->title, sizeof plan->title, "COLLISION window with its trigger gone behind a discarded one");
+      add_window(plan, FLUSH_FIRST, 0, 32, mask_variant(item), -1);
+      add_window(plan, 140, 1, 32, mask_variant(item + 1), -1);
+      add_window(plan, 80, 2, 32, mask_variant(item + 2), -1);
+      add_window(plan, 200, 3, 32, mask_variant(item + 3), -1);
+      run_plan(plan);
+    }
+  }
+  finish_counters();
+}
+
+const struct scenario eqr_flush_scenarios[] = {
+    {"window_flush_open", build_window_flush_open, finish_flush},
+    {"window_flush_close", build_window_flush_close, finish_flush},
+    {"window_flush_arm", build_window_flush_arm, finish_flush},
+    {"window_flush_jump", build_window_flush_jump, finish_flush},
+    {"window_flush_collision", build_window_flush_collision, finish_flush},
+    {"window_flush_jump_stall", build_window_flush_jump_stall, finish_flush},
+};
+
+const int eqr_flush_scenario_count = (int)(sizeof eqr_flush_scenarios / sizeof eqr_flush_scenarios[0]);
