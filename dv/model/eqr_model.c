@@ -38,26 +38,35 @@ static void apply_events(void) {
       i++;
       continue;
     }
-    int64_t settle = e->tick + SLACK + e->fuzzy;
+
+    /* An exact event leaves reads checked; only irq_o, compared every cycle, keeps a margin */
+    int exact = e->fuzzy < 0;
+    int64_t settle = e->tick + SLACK + (exact ? 0 : e->fuzzy);
     if (e->counter >= 0 && e->amount > 0) {
       uint32_t value = eqr_m.counter[e->counter] + e->amount;
       eqr_m.counter[e->counter] = value > 0xFFFF ? 0xFFFF : value;
-      if (settle > eqr_m.counter_fuzzy_until[e->counter])
+      if (!exact && settle > eqr_m.counter_fuzzy_until[e->counter])
         eqr_m.counter_fuzzy_until[e->counter] = settle;
     }
     if (e->irq_bits) {
       eqr_m.irq_status |= e->irq_bits;
-      if (settle > eqr_m.irq_fuzzy_until) eqr_m.irq_fuzzy_until = settle;
+      if (eqr_m.irq_set_tick != eqr_m.tick) eqr_m.irq_set_bits = 0;
+      eqr_m.irq_set_tick = eqr_m.tick;
+      eqr_m.irq_set_bits |= e->irq_bits;
+      if (!exact && settle > eqr_m.irq_fuzzy_until) eqr_m.irq_fuzzy_until = settle;
+      if (settle > eqr_m.irq_line_fuzzy_until) eqr_m.irq_line_fuzzy_until = settle;
     }
     eqr_m.events[i] = eqr_m.events[--eqr_m.event_count];
   }
 }
 
-/* A change is due soon, so a read now may see either side */
-static int event_due(int counter, unsigned irq_bits) {
+/* A change is due soon, so a read now may see either side; line also counts exact events */
+static int event_due(int counter, unsigned irq_bits, int line) {
   for (int i = 0; i < eqr_m.event_count; i++) {
     struct event *e = &eqr_m.events[i];
-    if (e->tick - SLACK - e->fuzzy > eqr_m.tick) continue;
+    int exact = e->fuzzy < 0;
+    if (exact && !line) continue;
+    if (e->tick - SLACK - (exact ? 0 : e->fuzzy) > eqr_m.tick) continue;
     if (counter >= 0 && e->counter == counter) return 1;
     if (irq_bits & e->irq_bits) return 1;
   }
@@ -106,14 +115,70 @@ static void clear_state(void) {
   eqr_m.jump_ticks[0] = eqr_m.jump_ticks[1] = -1000;
   eqr_m.swap_apply_tick = -1000;
   eqr_m.last_busy_tick = -1000;
+  eqr_m.idle_since = -1000;
+  eqr_m.busy_since = -1000;
+  eqr_m.irq_set_tick = -1000;
+  eqr_m.start_effect_tick = -1000;
+  eqr_m.first_exec_tick = -1000;
   eqr_seq_reset();
   eqr_windows_reset();
   eqr_link_reset();
   eqr_capture_reset();
 }
 
+/* STATUS without busy, which is taken from the datapath of the setup phase itself */
+static uint32_t status_fields(void) {
+  if (eqr_m.seq_state == SEQ_RUNNING && eqr_m.tick < eqr_m.start_effect_tick) return eqr_m.prestart_status;
+  unsigned pc = eqr_m.seq_state == SEQ_ABORTED   ? eqr_m.abort_pc
+                : eqr_m.seq_state == SEQ_RUNNING ? eqr_m.status_pc
+                                                 : eqr_m.pc;
+  return (uint32_t)eqr_m.seq_state | (eqr_m.swap_pending ? 4u : 0) | ((uint32_t)eqr_m.cause << 4) |
+         ((pc & 0x3FF) << 8);
+}
+
+/* The PC of a program halted after a run is left open, and so is the cycle in which a swap applies
+   while windows are in flight */
+static int status_known(void) {
+  int known;
+  if (eqr_m.seq_state == SEQ_RUNNING && eqr_m.tick < eqr_m.start_effect_tick)
+    known = eqr_m.prestart_certain;
+  else if (eqr_m.seq_state == SEQ_RUNNING)
+    known = eqr_m.status_pc_certain;
+  else
+    known = eqr_m.seq_state != SEQ_HALTED || !eqr_m.ever_started;
+  if (eqr_m.swap_pending && !eqr_m.swap_exact) known = 0;
+  if (eqr_m.tick - eqr_m.swap_apply_tick <= SLACK && !eqr_m.swap_exact) known = 0;
+  return known;
+}
+
+int eqr_status_known(void) { return status_known(); }
+uint32_t eqr_status_fields(void) { return status_fields(); }
+
+/* Keep what a read two cycles on returns */
+static void capture_view(void) {
+  struct host_view *view = &eqr_m.view[0];
+  eqr_m.view[1] = eqr_m.view[0];
+  view->status = status_fields();
+  view->status_certain = status_known();
+  view->busy = eqr_m.busy_now;
+  view->busy_certain = eqr_m.busy_now ? eqr_m.tick - eqr_m.busy_since <= 20 : eqr_m.tick - eqr_m.idle_since > 20;
+  view->irq_status = eqr_m.irq_status;
+  view->irq_certain =
+      !eqr_m.irq_status_unknown && eqr_m.tick > eqr_m.irq_fuzzy_until && !event_due(-1, 0x3F, 0);
+  view->irq_enable = eqr_m.irq_enable;
+  view->irq_code = eqr_m.irq_code;
+  view->next_shot = eqr_m.next_shot;
+  for (int i = 0; i < NUM_ERR; i++) {
+    view->counter[i] = eqr_m.counter[i];
+    view->counter_certain[i] =
+        !eqr_m.counter_unknown[i] && eqr_m.tick > eqr_m.counter_fuzzy_until[i] && !event_due(i, 0, 0);
+  }
+}
+
 void eqr_model_reset(void) {
   clear_state();
+  capture_view();
+  capture_view();
   initialised = 1;
 }
 
@@ -128,13 +193,14 @@ static void swap_check(void) {
   }
   eqr_m.swap_pending = 0;
   eqr_m.swap_apply_tick = eqr_m.tick;
-  eqr_event(eqr_m.tick, -1, 0, IRQ_SWAP, 0);
+  eqr_event(eqr_m.tick, -1, 0, IRQ_SWAP, eqr_m.swap_exact ? -1 : 0);
 }
 
 void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, const int *adc_q,
                      int adc_ovr, const int *rx_valid, const int *rx_data) {
   (void)sync;
   if (!initialised) eqr_model_reset();
+  capture_view();
   if (eqr_m.released < 2) {
     eqr_m.released++;
     return;
@@ -156,7 +222,7 @@ void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, cons
     eqr_m.last_jump_tick = eqr_m.tick;
     eqr_m.jump_ticks[1] = eqr_m.jump_ticks[0];
     eqr_m.jump_ticks[0] = eqr_m.tick;
-    eqr_event(eqr_m.tick, ERR_TIMEBASE, 1, IRQ_ERROR, 1);
+    eqr_event(eqr_m.tick + 2, ERR_TIMEBASE, 1, IRQ_ERROR, 1);
     eqr_windows_timebase();
     eqr_seq_jump(previous);
     eqr_link_timebase();
@@ -169,6 +235,10 @@ void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, cons
 
   eqr_adc_cycle(adc_valid, adc_i, adc_q, adc_ovr);
   eqr_windows_tick();
+  int busy = eqr_windows_in_flight();
+  if (busy && !eqr_m.busy_now) eqr_m.busy_since = eqr_m.tick;
+  if (!busy && eqr_m.busy_now) eqr_m.idle_since = eqr_m.tick;
+  eqr_m.busy_now = busy;
   swap_check();
   eqr_seq_cycle();
   /* After the sequencer, because a pop in this cycle makes room in a full receive queue */
@@ -222,21 +292,6 @@ static int log2_window(void) {
   return bits;
 }
 
-static uint32_t status_value(void) {
-  unsigned pc = eqr_m.seq_state == SEQ_ABORTED ? eqr_m.abort_pc : eqr_m.pc;
-  return (uint32_t)eqr_m.seq_state | (eqr_m.swap_pending ? 4u : 0) |
-         (eqr_windows_in_flight() ? 8u : 0) | ((uint32_t)eqr_m.cause << 4) | ((pc & 0x3FF) << 8);
-}
-
-/* STATUS is checked only where every field is settled and defined */
-static int status_checkable(void) {
-  if (!seq_settled() || running()) return 0;
-  if (eqr_m.tick - eqr_m.last_busy_tick <= 20) return 0;
-  if (eqr_m.swap_pending || eqr_m.tick - eqr_m.swap_apply_tick <= SLACK) return 0;
-  if (eqr_m.seq_state == SEQ_ABORTED) return 1;
-  return eqr_m.seq_state == SEQ_HALTED && !eqr_m.ever_started;
-}
-
 static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
   *rdata = 0;
   *slverr = 0;
@@ -280,9 +335,8 @@ static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
 
   if (addr >= 0x0180 && addr < 0x0180 + 4 * NUM_ERR && addr % 4 == 0) {
     int i = (int)(addr - 0x0180) / 4;
-    *rdata = eqr_m.counter[i];
-    if (eqr_m.counter_unknown[i] || eqr_m.tick <= eqr_m.counter_fuzzy_until[i] || event_due(i, 0))
-      *check = 0;
+    *rdata = eqr_m.view[1].counter[i];
+    *check = eqr_m.view[1].counter_certain[i];
     return;
   }
 
@@ -293,24 +347,17 @@ static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
       return;
     case 0x0008: *check = 0; return;
     case 0x000C:
-      *rdata = status_value();
-      *check = status_checkable();
+      *rdata = eqr_m.view[1].status | (eqr_m.view[0].busy ? 8u : 0);
+      *check = eqr_m.view[1].status_certain && eqr_m.view[0].busy_certain;
       return;
     case 0x0010: *rdata = eqr_m.start_pc; return;
-    case 0x0014:
-      *rdata = eqr_m.next_shot;
-      if (eqr_m.tick - eqr_m.last_measure_tick <= 2 || !seq_settled()) *check = 0;
-      return;
+    case 0x0014: *rdata = eqr_m.view[1].next_shot; return;
     case 0x0018:
-      *rdata = eqr_m.irq_status;
-      if (eqr_m.irq_status_unknown || eqr_m.tick <= eqr_m.irq_fuzzy_until || event_due(-1, 0x3F))
-        *check = 0;
+      *rdata = eqr_m.view[1].irq_status;
+      *check = eqr_m.view[1].irq_certain;
       return;
     case 0x001C: *rdata = eqr_m.irq_enable; return;
-    case 0x0020:
-      *rdata = eqr_m.irq_code;
-      if (eqr_m.tick - eqr_m.last_irq_tick <= SLACK) *check = 0;
-      return;
+    case 0x0020: *rdata = eqr_m.view[1].irq_code; return;
     case 0x0024: *rdata = eqr_m.peer_enable; return;
     case 0x0100: *rdata = eqr_m.shadow.dc; return;
     case 0x0104: *rdata = eqr_m.shadow.iq_m0; return;
@@ -391,7 +438,6 @@ static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
     if (wdata & 1) {
       eqr_m.counter[i] = 0;
       eqr_m.counter_unknown[i] = 0;
-      eqr_m.counter_fuzzy_until[i] = eqr_m.tick + 1;
     }
     return;
   }
@@ -407,6 +453,7 @@ static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
       if ((wdata & 4) && !eqr_m.swap_pending) {
         eqr_m.swap_pending = 1;
         eqr_m.swap_request_tick = eqr_m.tick;
+        eqr_m.swap_exact = !eqr_m.busy_now && !eqr_windows_in_flight() && eqr_m.tick - eqr_m.idle_since > 20;
       }
       return;
     case 0x0010: eqr_m.start_pc = wdata & 0x3FF; return;
@@ -420,13 +467,15 @@ static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
       eqr_m.next_shot = (uint16_t)wdata;
       return;
     case 0x0018:
+      /* Events of this cycle set their bits again */
       eqr_m.irq_status &= ~wdata;
+      if (eqr_m.irq_set_tick == eqr_m.tick) eqr_m.irq_status |= eqr_m.irq_set_bits;
       eqr_m.irq_status_unknown &= ~wdata;
-      if (eqr_m.irq_fuzzy_until < eqr_m.tick + 1) eqr_m.irq_fuzzy_until = eqr_m.tick + 1;
+      if (eqr_m.irq_line_fuzzy_until < eqr_m.tick + SLACK) eqr_m.irq_line_fuzzy_until = eqr_m.tick + SLACK;
       return;
     case 0x001C:
       eqr_m.irq_enable = wdata & 0x3F;
-      if (eqr_m.irq_fuzzy_until < eqr_m.tick + 1) eqr_m.irq_fuzzy_until = eqr_m.tick + 1;
+      if (eqr_m.irq_line_fuzzy_until < eqr_m.tick + SLACK) eqr_m.irq_line_fuzzy_until = eqr_m.tick + SLACK;
       return;
     case 0x0024: {
       uint32_t mask = wdata & ((1u << NUM_PEERS) - 1);
@@ -521,9 +570,11 @@ int eqr_model_pop_frame(int64_t *ts, int *frame) {
 
 int eqr_model_irq(void) {
   if (!initialised || eqr_m.released < 2) return 0;
-  if (eqr_m.tick <= eqr_m.irq_fuzzy_until || event_due(-1, eqr_m.irq_enable)) return -1;
-  if (eqr_m.irq_status_unknown & eqr_m.irq_enable) return -1;
-  return (eqr_m.irq_status & eqr_m.irq_enable) != 0;
+  const struct host_view *view = &eqr_m.view[1];
+  if (eqr_m.tick <= eqr_m.irq_fuzzy_until || eqr_m.tick <= eqr_m.irq_line_fuzzy_until) return -1;
+  if (event_due(-1, eqr_m.irq_enable | view->irq_enable, 1)) return -1;
+  if (!view->irq_certain || (eqr_m.irq_status_unknown & eqr_m.irq_enable)) return -1;
+  return (view->irq_status & view->irq_enable) != 0;
 }
 
 static int compare_int(const void *a, const void *b) {

@@ -256,6 +256,21 @@ struct event {
 #define FRAME_OUT_LIST 256
 #define RECORD_LIST 4096
 
+/* Registers that the sequencer or datapath change, as they stand after one cycle */
+struct host_view {
+  uint32_t status;
+  int status_certain;
+  int busy;
+  int busy_certain;
+  unsigned irq_status;
+  int irq_certain;
+  unsigned irq_enable;
+  uint32_t irq_code;
+  uint16_t next_shot;
+  uint32_t counter[NUM_ERR];
+  int counter_certain[NUM_ERR];
+};
+
 struct model {
   /* Time */
   int released;
@@ -285,11 +300,27 @@ struct model {
   int counter_unknown[NUM_ERR];
   int64_t counter_fuzzy_until[NUM_ERR];
   int swap_pending;
+  int swap_exact;
   int64_t swap_request_tick;
   int64_t swap_apply_tick;
   int64_t seq_fuzzy_until;
   struct event events[EVENT_LIST];
   int event_count;
+  int64_t irq_line_fuzzy_until;
+  unsigned irq_set_bits;
+  int64_t irq_set_tick;
+
+  /* A read returns the registers as they stood after the cycle two before its access phase */
+  struct host_view view[2];
+  int prestart_certain;
+  int busy_now;
+  int64_t busy_since;
+  int64_t idle_since;
+  int64_t start_effect_tick;
+  int64_t first_exec_tick;
+  uint32_t prestart_status;
+  unsigned status_pc;
+  int status_pc_certain;
 
   /* Sequencer */
   int seq_state;
@@ -373,6 +404,8 @@ int eqr_acc_w(void);
 int eqr_out_shift(void);
 void eqr_event(int64_t tick, int counter, unsigned amount, unsigned irq_bits, int fuzzy);
 void eqr_counter_uncertain(int counter);
+int eqr_status_known(void);
+uint32_t eqr_status_fields(void);
 
 /* Datapath */
 int eqr_nco_table(int a);

@@ -125,10 +125,10 @@ static void abort_at(int cause, unsigned pc) {
   eqr_m.wait_started = 0;
   eqr_m.watch_peer = -1;
   eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
-  eqr_event(eqr_m.tick, -1, 0, IRQ_ABORT, 0);
-  eqr_event(eqr_m.tick, ERR_ABORTED, 1, IRQ_ERROR, 0);
-  if (cause == CAUSE_LATE) eqr_event(eqr_m.tick, ERR_LATE, 1, IRQ_ERROR, 0);
-  if (cause == CAUSE_ORDER) eqr_event(eqr_m.tick, ERR_ORDER, 1, IRQ_ERROR, 0);
+  eqr_event(eqr_m.tick, -1, 0, IRQ_ABORT, -1);
+  eqr_event(eqr_m.tick + 1, ERR_ABORTED, 1, IRQ_ERROR, 0);
+  if (cause == CAUSE_LATE) eqr_event(eqr_m.tick + 1, ERR_LATE, 1, IRQ_ERROR, 0);
+  if (cause == CAUSE_ORDER) eqr_event(eqr_m.tick + 1, ERR_ORDER, 1, IRQ_ERROR, 0);
   discard_triggers(eqr_m.ts + 1, 0);
 }
 
@@ -147,6 +147,12 @@ static void hold_wait(unsigned wait_pc, int64_t successor_tick) {
 
 void eqr_seq_start(int64_t tick) {
   if (eqr_m.seq_state == SEQ_RUNNING) return;
+
+  /* STATUS shows the run from the cycle after the write */
+  eqr_m.prestart_status = eqr_status_fields();
+  eqr_m.prestart_certain = eqr_status_known();
+  eqr_m.start_effect_tick = tick + 1;
+  eqr_m.first_exec_tick = tick + 3;
   eqr_m.seq_state = SEQ_RUNNING;
   eqr_m.cause = CAUSE_NONE;
   eqr_m.ever_started = 1;
@@ -553,7 +559,7 @@ static void execute(void) {
     case OP_IRQ:
       eqr_m.irq_code = F_CODE(inst);
       eqr_m.last_irq_tick = eqr_m.tick;
-      eqr_event(eqr_m.tick, -1, 0, IRQ_SOFT, 0);
+      eqr_event(eqr_m.tick, -1, 0, IRQ_SOFT, -1);
       advance(NEXT_PC(pc), eqr_m.tick + 1);
       break;
 
@@ -596,6 +602,12 @@ void eqr_seq_cycle(void) {
   }
 
   unsigned pc = stage_pc();
+
+  /* STATUS PC while running, known before the first instruction and on a WAITUNTIL */
+  eqr_m.status_pc = pc;
+  eqr_m.status_pc_certain =
+      eqr_m.tick < eqr_m.first_exec_tick ||
+      (eqr_m.tick >= eqr_m.exec_tick && pc == eqr_m.pc && OP(eqr_m.prog[pc]) == OP_WAITUNTIL);
   if (eqr_m.seq_state == SEQ_RUNNING && eqr_m.tick >= eqr_m.exec_tick) execute();
 
   /* Apply a jump two cycles late, after this cycle's instruction */
@@ -604,7 +616,7 @@ void eqr_seq_cycle(void) {
   /* Raise HALT only once no abort has taken its place */
   if (eqr_m.halt_tick == eqr_m.tick) {
     eqr_m.halt_tick = -1;
-    eqr_event(eqr_m.tick, -1, 0, IRQ_HALT, 0);
+    eqr_event(eqr_m.tick, -1, 0, IRQ_HALT, -1);
   }
 
   /* The stop acts after this cycle's instruction, so an abort or HALT in the same cycle wins */
@@ -615,7 +627,7 @@ void eqr_seq_cycle(void) {
       eqr_m.pc = pc;
       eqr_m.wait_started = 0;
       eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
-      eqr_event(eqr_m.tick, -1, 0, IRQ_STOPPED, 0);
+      eqr_event(eqr_m.tick, -1, 0, IRQ_STOPPED, -1);
       discard_triggers(eqr_m.ts + 1, 0);
     }
   }
