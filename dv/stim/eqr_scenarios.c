@@ -430,6 +430,7 @@ static const struct scenario_table tables[] = {
     {eqr_pair_scenarios, &eqr_pair_scenario_count},
     {eqr_trigq_scenarios, &eqr_trigq_scenario_count},
     {eqr_flush_scenarios, &eqr_flush_scenario_count},
+    {eqr_read_timing_scenarios, &eqr_read_timing_scenario_count},
 };
 
 #define TABLE_COUNT ((int)(sizeof tables / sizeof tables[0]))

@@ -141,6 +141,8 @@ extern const struct scenario eqr_trigq_scenarios[];
 extern const int eqr_trigq_scenario_count;
 extern const struct scenario eqr_flush_scenarios[];
 extern const int eqr_flush_scenario_count;
+extern const struct scenario eqr_read_timing_scenarios[];
+extern const int eqr_read_timing_scenario_count;
 
 /* Checks and the op list */
 void check(int condition, const char *what);
