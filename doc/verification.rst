@@ -193,6 +193,11 @@ on record order, counters or program outcome.
    * - ``window_flush_jump_stall``
      - A fifth MEASURE stalled on the full window queue when a jump retires
        the four windows in it
+   * - ``status_read_timing``
+     - STATUS read on every access phase after a CTRL.START, a CTRL.STOP and
+       a CTRL.SWAP with the datapath idle, from W + 2 and from W + 3, and
+       IRQ_STATUS cleared one cycle before, in and one cycle after the cycle
+       of an IRQ instruction
 
 Coverage
 --------
