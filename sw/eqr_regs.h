@@ -34,6 +34,7 @@
 #define EQR_IRQ_STOPPED (1u << 5)
 #define EQR_IRQ_CODE 0x0020u
 #define EQR_PEER_ENABLE 0x0024u
+#define EQR_PEER_DELAY 0x0028u
 
 /* Abort causes */
 #define EQR_ABORT_NONE 0u

@@ -312,6 +312,7 @@ static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
       if (eqr_m.tick - eqr_m.last_irq_tick <= SLACK) *check = 0;
       return;
     case 0x0024: *rdata = eqr_m.peer_enable; return;
+    case 0x0028: *rdata = eqr_link_delay_read(); return;
     case 0x0100: *rdata = eqr_m.shadow.dc; return;
     case 0x0104: *rdata = eqr_m.shadow.iq_m0; return;
     case 0x0108: *rdata = eqr_m.shadow.iq_m1; return;
@@ -434,6 +435,7 @@ static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
       eqr_m.peer_enable = mask;
       return;
     }
+    case 0x0028: eqr_link_delay_write(wdata); return;
     case 0x0100:
     case 0x0104:
     case 0x0108:

@@ -30,6 +30,7 @@
 #define RECORD_CREDITS 128
 #define ARMED_SHOTS_MAX 8
 #define RX_QUEUE_DEPTH 8
+#define PEER_DELAY_MAX 7
 #define RESULT_LATENCY 12
 #define SLOTS 4
 
@@ -281,6 +282,7 @@ struct model {
   int64_t irq_fuzzy_until;
   uint32_t irq_code;
   uint32_t peer_enable;
+  int peer_delay[PEER_PORTS];
   uint32_t counter[NUM_ERR];
   int counter_unknown[NUM_ERR];
   int64_t counter_fuzzy_until[NUM_ERR];
@@ -421,6 +423,8 @@ int eqr_frame(int seq, int state, int flagged);
 void eqr_link_rx(const int *rx_valid, const int *rx_data);
 void eqr_link_send(int state, int flagged);
 void eqr_link_enable(uint32_t old_mask, uint32_t new_mask);
+void eqr_link_delay_write(uint32_t value);
+uint32_t eqr_link_delay_read(void);
 void eqr_link_timebase(void);
 struct rx_port *eqr_link_port(int peer);
 void eqr_link_pop(int peer);

@@ -4,14 +4,14 @@
 
 #include "eqr_model.h"
 
-/* Ticks whose frames a timebase jump ignores, and the ticks it empties the queues in */
-static int64_t ignore_from;
-static int64_t ignore_until;
+/* The two latest jump ticks, and the ticks a jump empties the queues in */
+static int64_t jump_last;
+static int64_t jump_before;
 static int64_t empty_tick[4];
 
 void eqr_link_reset(void) {
-  ignore_from = -999;
-  ignore_until = -1000;
+  jump_last = -1000;
+  jump_before = -1000;
   for (int index = 0; index < 4; index++) empty_tick[index] = -1000;
   eqr_m.tx_seq = 0;
   eqr_m.frame_out_count = 0;
@@ -54,11 +54,31 @@ void eqr_link_enable(uint32_t old_mask, uint32_t new_mask) {
   }
 }
 
-/* A jump inside the ignored ticks stretches them. Jumps up to two ticks apart each keep their own emptying. */
+/* Take the delay fields of the ports that are disabled now */
+void eqr_link_delay_write(uint32_t value) {
+  for (int p = 0; p < NUM_PEERS; p++)
+    if (!((eqr_m.peer_enable >> p) & 1)) eqr_m.peer_delay[p] = (int)((value >> (4 * p)) & PEER_DELAY_MAX);
+}
+
+uint32_t eqr_link_delay_read(void) {
+  uint32_t value = 0;
+  for (int p = 0; p < NUM_PEERS; p++) value |= (uint32_t)eqr_m.peer_delay[p] << (4 * p);
+  return value;
+}
+
+/* Jumps up to two ticks apart each keep their own emptying */
 void eqr_link_timebase(void) {
-  if (eqr_m.tick > ignore_until) ignore_from = eqr_m.tick + 1;
-  ignore_until = eqr_m.tick + 4;
+  jump_before = jump_last;
+  jump_last = eqr_m.tick;
   empty_tick[(eqr_m.tick + 2) & 3] = eqr_m.tick + 2;
+}
+
+/* A frame is ignored within 4 + D ticks after any jump before its own tick, so only the latest such
+   jump matters, and a jump inside those ticks starts them again */
+static int ignored_now(int peer) {
+  int64_t jump = jump_last < eqr_m.tick ? jump_last : jump_before;
+  int64_t since = eqr_m.tick - jump;
+  return since >= 1 && since <= 4 + eqr_m.peer_delay[peer];
 }
 
 /* Check a frame held from the previous cycle; its counters step one cycle later */
@@ -113,12 +133,11 @@ void eqr_link_rx(const int *rx_valid, const int *rx_data) {
 
     if (eqr_m.tick == empty_tick[eqr_m.tick & 3]) clear_port(port);
 
-    /* Hold a new frame for one cycle */
-    int ignored = eqr_m.tick >= ignore_from && eqr_m.tick <= ignore_until;
-    if (!ignored && enabled && rx_valid[p]) {
+    /* Hold a new frame for one cycle, stamped with its arrival time */
+    if (!ignored_now(p) && enabled && rx_valid[p]) {
       port->held = 1;
       port->held_data = rx_data[p] & 0xFFFF;
-      port->held_ts = eqr_m.ts;
+      port->held_ts = (int64_t)(((uint64_t)eqr_m.ts - (uint64_t)eqr_m.peer_delay[p]) & TS_MASK);
     }
   }
 }

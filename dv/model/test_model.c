@@ -1480,6 +1480,227 @@ static void test_link_crc_base(void) {
   check_value(read_counter(EQR_ERR_LOST_FRAMES), 0, "after a jump: nothing lost");
 }
 
+/* Port delays: the register, the arrival time and the ignored cycles after a jump */
+#define DELAY_JUMP_TS 9000
+#define DELAY_SPAN 32
+
+static uint32_t delay_fields(uint32_t value) {
+  uint32_t mask = 0;
+  for (int p = 0; p < NUM_PEERS; p++) mask |= 7u << (4 * p);
+  return value & mask;
+}
+
+static void test_peer_delay_register(void) {
+  printf("link: PEER_DELAY reset, read-back and write with ports enabled\n");
+  start_from_reset();
+  uint32_t value = 0xFFFFFFFFu;
+  check(!apb(0, EQR_PEER_DELAY, 0, &value), "PEER_DELAY read completes without error");
+  check_value(value, 0, "PEER_DELAY reads 0 after reset");
+  check(!apb(1, EQR_PEER_DELAY, 0xFFFFFFFFu, NULL), "PEER_DELAY write completes without error");
+  apb(0, EQR_PEER_DELAY, 0, &value);
+  check_value(value, delay_fields(0x77777777u), "all ones: spare bits and ports at or above NUM_PEERS read 0");
+  apb(1, EQR_PEER_DELAY, 0x07654321u, NULL);
+  apb(0, EQR_PEER_DELAY, 0, &value);
+  check_value(value, delay_fields(0x07654321u), "one delay per port");
+  if (NUM_PEERS == 0) return;
+
+  /* Ports 0 and 2 enabled keep their fields, the others take the write */
+  uint32_t enabled = NUM_PEERS > 2 ? 5u : 1u;
+  apb(1, EQR_PEER_ENABLE, enabled, NULL);
+  apb(1, EQR_PEER_DELAY, 0x01111111u, NULL);
+  apb(0, EQR_PEER_DELAY, 0, &value);
+  uint32_t kept = delay_fields(0x01111111u);
+  for (int p = 0; p < NUM_PEERS; p++)
+    if ((enabled >> p) & 1) kept = (kept & ~(7u << (4 * p))) | (((0x07654321u >> (4 * p)) & 7u) << (4 * p));
+  check_value(value, kept, "enabled ports keep their delay, disabled ports take the write");
+
+  /* The write right after the disable takes effect */
+  apb(1, EQR_PEER_ENABLE, 0, NULL);
+  apb(1, EQR_PEER_DELAY, 0x02222222u, NULL);
+  apb(0, EQR_PEER_DELAY, 0, &value);
+  check_value(value, delay_fields(0x02222222u), "write in the cycle after the disable takes every field");
+
+  /* The write right after the enable is ignored for that port */
+  apb(1, EQR_PEER_ENABLE, 1, NULL);
+  apb(1, EQR_PEER_DELAY, 0x03333333u, NULL);
+  apb(0, EQR_PEER_DELAY, 0, &value);
+  check_value(value, delay_fields(0x03333332u), "write in the cycle after the enable leaves port 0");
+
+  eqr_model_reset();
+  run(3);
+  apb(0, EQR_PEER_DELAY, 0, &value);
+  check_value(value, 0, "reset clears PEER_DELAY");
+}
+
+/* Frames on ports 0 and 1 from J + first to J + last, -1 for none, jumping at J to jump_ts and at
+   J + second when second is not zero, keeping both ports after every tick */
+static void play_ports(const int *data0, const int *data1, int first, int last, int64_t jump_ts, int second,
+                       struct rx_port *after0, struct rx_port *after1) {
+  for (int rel = first; rel <= last; rel++) {
+    if (rel == 0) bench_ts = jump_ts;
+    if (second && rel == second) bench_ts += 100;
+    if (data0 && data0[rel - first] >= 0) {
+      frames_on_port[0] = 1;
+      frame_data[0] = data0[rel - first];
+    }
+    if (data1 && data1[rel - first] >= 0) {
+      frames_on_port[1] = 1;
+      frame_data[1] = data1[rel - first];
+    }
+    run(1);
+    after0[rel - first] = *eqr_link_port(0);
+    if (after1) after1[rel - first] = *eqr_link_port(1);
+  }
+}
+
+static void delay_from_reset(uint32_t delays, uint32_t enabled) {
+  start_from_reset();
+  apb(1, EQR_PEER_DELAY, delays, NULL);
+  apb(1, EQR_PEER_ENABLE, enabled, NULL);
+  run(2);
+}
+
+/* Peer WAIT on port 0 with an earliest time, each outcome on its own channel */
+static void load_peer_wait_earliest(int expected, int earliest) {
+  uint64_t program[] = {
+      set_reg(2, expected),
+      EQR_F_OP(EQR_OP_WAIT) | EQR_F_PEER_MODE(1) | EQR_F_EARLIEST(earliest) | EQR_F_REG(2) |
+          EQR_F_TIMEOUT_TARGET(9) | EQR_F_T(60),
+      EQR_F_OP(EQR_OP_BRANCH) | EQR_F_MASK(1) | EQR_F_VALUE(1) | EQR_F_POLICY_TARGET(7) | EQR_F_TAKEN_TARGET(5),
+      trig_rtime(PEER_CLEAR_CHANNEL, 6),
+      op_word(EQR_OP_HALT),
+      trig_rtime(PEER_EXCITED_CHANNEL, 6),
+      op_word(EQR_OP_HALT),
+      trig_rtime(PEER_FLAGGED_CHANNEL, 6),
+      op_word(EQR_OP_HALT),
+      trig_rtime(PEER_TIMEOUT_CHANNEL, 6),
+      op_word(EQR_OP_HALT),
+  };
+  load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+}
+
+/* The frame is on port 0 at start + 20, TREF is start + 1, so its arrival time is TREF + 19 - D */
+static int earliest_outcome(int delay, int earliest, int64_t *arrival) {
+  delay_from_reset((uint32_t)delay, 1);
+  load_peer_wait_earliest(4, earliest);
+  int64_t ts;
+  int channel, waveform, offset, outcome = -1;
+  int64_t start_ts = start_program(0);
+  run((int)(start_ts + 20 - (bench_ts - 1)) - 1);
+  check_value(bench_ts - start_ts, 20, "frame timed for start + 20");
+  send_peer(eqr_frame(4, 1, 0));
+  run(1);
+  *arrival = eqr_link_port(0)->count ? eqr_link_port(0)->queue[0].arrival - start_ts : -1;
+  run(80);
+  while (eqr_model_pop_trigger(&ts, &channel, &waveform, &offset))
+    if (channel >= PEER_FLAGGED_CHANNEL && channel <= PEER_TIMEOUT_CHANNEL && outcome < 0) outcome = channel;
+  return outcome;
+}
+
+static void test_peer_delay_arrival(void) {
+  if (NUM_PEERS == 0) return;
+  printf("link: arrival time is the port's stamp minus its delay\n");
+  static const struct {
+    int delay, earliest, outcome;
+    const char *title;
+  } cases[] = {
+      {7, 11, PEER_EXCITED_CHANNEL, "D 7, earliest one cycle before the arrival"},
+      {7, 12, PEER_EXCITED_CHANNEL, "D 7, earliest at the arrival"},
+      {7, 13, PEER_TIMEOUT_CHANNEL, "D 7, earliest one cycle after the arrival, frame dropped"},
+      {0, 19, PEER_EXCITED_CHANNEL, "D 0, earliest at the arrival"},
+      {0, 20, PEER_TIMEOUT_CHANNEL, "D 0, earliest one cycle after the arrival, frame dropped"},
+      {3, 16, PEER_EXCITED_CHANNEL, "D 3, earliest at the arrival"},
+      {3, 17, PEER_TIMEOUT_CHANNEL, "D 3, earliest one cycle after the arrival, frame dropped"},
+  };
+  for (int index = 0; index < (int)(sizeof(cases) / sizeof(cases[0])); index++) {
+    int64_t arrival;
+    int outcome = earliest_outcome(cases[index].delay, cases[index].earliest, &arrival);
+    char text[160];
+    snprintf(text, sizeof(text), "%s: queued arrival start + %d", cases[index].title, 20 - cases[index].delay);
+    check_value(arrival, 20 - cases[index].delay, text);
+    check_value(outcome, cases[index].outcome, cases[index].title);
+  }
+
+  /* The subtraction wraps at 2^48: the frame in the jump cycle to stamp 2 arrives at 2^48 - 5 */
+  struct rx_port after[DELAY_SPAN];
+  delay_from_reset(7, 1);
+  const int at_jump[] = {eqr_frame(1, 0, 0), eqr_frame(2, 0, 0), -1};
+  play_ports(at_jump, NULL, -1, 1, 2, 0, after, NULL);
+  check(after[2].count == 2 && after[2].queue[1].arrival == (int64_t)(TS_MASK - 4),
+        "frame in the jump cycle to stamp 2 on a port with D 7 arrives at 2^48 - 5");
+}
+
+static void test_peer_delay_jump(void) {
+  if (NUM_PEERS == 0) return;
+  printf("link: 4 + D ignored cycles after a jump\n");
+  struct rx_port after0[DELAY_SPAN], after1[DELAY_SPAN];
+
+  /* D 7: J + 1 to J + 11 take nothing, J + 12 sets the base and J + 13 follows on */
+  delay_from_reset(7, 1);
+  int frames[DELAY_SPAN];
+  for (int rel = -4; rel <= 13; rel++) frames[rel + 4] = eqr_frame(rel + 5, 0, 0);
+  frames[4 + 3] = BAD_CRC(eqr_frame(3, 0, 0));
+  frames[4 + 11] = BAD_CRC(eqr_frame(11, 0, 0));
+  frames[4 + 12] = eqr_frame(9, 1, 0);
+  frames[4 + 13] = eqr_frame(10, 1, 0);
+  play_ports(frames, NULL, -4, 13, DELAY_JUMP_TS, 0, after0, NULL);
+  run(4);
+  check(after0[4 + 1].count == 5 && after0[4 + 1].queue[4].arrival == DELAY_JUMP_TS - 7,
+        "D 7: frame at J queued at J + 1 with arrival J - 7");
+  check_value(after0[4 + 2].count, 0, "D 7: queue emptied at J + 2");
+  check(after0[4 + 12].count == 0 && !after0[4 + 12].based, "D 7: nothing taken from J + 1 to J + 11");
+  check(after0[4 + 13].count == 1 && after0[4 + 13].queue[0].seq == 9 && after0[4 + 13].queue[0].marks == 0 &&
+            after0[4 + 13].queue[0].arrival == DELAY_JUMP_TS + 5,
+        "D 7: frame at J + 12 sets the base unmarked, arrival J + 5");
+  check(eqr_link_port(0)->count == 2 && eqr_link_port(0)->queue[1].seq == 10, "D 7: frame at J + 13 follows on");
+  check_value(read_counter(EQR_ERR_CRC), 0, "D 7: bad CRC at J + 3 and J + 11 not counted");
+  check_value(read_counter(EQR_ERR_LOST_FRAMES), 0, "D 7: no frame lost");
+
+  /* D 0 keeps the four cycles */
+  delay_from_reset(0, 1);
+  for (int rel = -4; rel <= 6; rel++) frames[rel + 4] = eqr_frame(rel + 5, 0, 0);
+  frames[4 + 4] = BAD_CRC(eqr_frame(3, 0, 0));
+  frames[4 + 5] = eqr_frame(12, 2, 0);
+  play_ports(frames, NULL, -4, 6, DELAY_JUMP_TS, 0, after0, NULL);
+  run(4);
+  check(after0[4 + 5].count == 0 && !after0[4 + 5].based, "D 0: nothing taken from J + 1 to J + 4");
+  check(after0[4 + 6].count == 1 && after0[4 + 6].queue[0].seq == 12 && after0[4 + 6].queue[0].arrival == DELAY_JUMP_TS + 5,
+        "D 0: frame at J + 5 sets the base, arrival J + 5");
+  check_value(read_counter(EQR_ERR_CRC), 0, "D 0: bad CRC at J + 4 not counted");
+
+  /* A second jump at J + 8 with D 7 moves the last ignored cycle to J + 19 */
+  delay_from_reset(7, 1);
+  for (int rel = -2; rel <= 21; rel++) frames[rel + 2] = eqr_frame(rel + 3, 0, 0);
+  frames[2 + 19] = BAD_CRC(eqr_frame(0, 0, 0));
+  frames[2 + 20] = eqr_frame(6, 1, 0);
+  frames[2 + 21] = eqr_frame(7, 1, 0);
+  play_ports(frames, NULL, -2, 21, DELAY_JUMP_TS, 8, after0, NULL);
+  run(4);
+  check(after0[2 + 20].count == 0 && !after0[2 + 20].based, "second jump at J + 8: nothing taken up to J + 19");
+  check(after0[2 + 21].count == 1 && after0[2 + 21].queue[0].seq == 6 && after0[2 + 21].queue[0].marks == 0,
+        "second jump at J + 8: frame at J + 20 sets the base unmarked");
+  check_value(read_counter(EQR_ERR_TIMEBASE), 2, "second jump: timebase errors");
+  check_value(read_counter(EQR_ERR_CRC), 0, "second jump: bad CRC at J + 19 not counted");
+
+  /* Skewed ports: port 0 with D 1 takes from J + 6, port 1 with D 6 from J + 11 */
+  if (NUM_PEERS < 2) return;
+  delay_from_reset(0x61u, 3);
+  int frames1[DELAY_SPAN];
+  for (int rel = -2; rel <= 12; rel++) {
+    frames[rel + 2] = eqr_frame(rel + 2, 1, 0);
+    frames1[rel + 2] = eqr_frame(rel + 8, 2, 0);
+  }
+  play_ports(frames, frames1, -2, 12, DELAY_JUMP_TS, 0, after0, after1);
+  run(4);
+  check(after0[2 + 6].count == 0 && !after0[2 + 6].based, "D 1: nothing taken from J + 1 to J + 5");
+  check(after0[2 + 7].count == 1 && after0[2 + 7].queue[0].seq == 8 && after0[2 + 7].queue[0].arrival == DELAY_JUMP_TS + 5,
+        "D 1: frame at J + 6 sets the base, arrival J + 5");
+  check(after1[2 + 11].count == 0 && !after1[2 + 11].based, "D 6: nothing taken from J + 1 to J + 10");
+  check(after1[2 + 12].count == 1 && after1[2 + 12].queue[0].seq == 3 && after1[2 + 12].queue[0].arrival == DELAY_JUMP_TS + 5,
+        "D 6: frame at J + 11 sets the base, arrival J + 5");
+  check_value(read_counter(EQR_ERR_LOST_FRAMES), 0, "skewed ports: no frame lost");
+}
+
 static void test_registers(void) {
   printf("registers: read-back and bus errors\n");
   start_from_reset();
@@ -1487,7 +1708,7 @@ static void test_registers(void) {
   apb(0, EQR_ID, 0, &value);
   check_value(value, EQR_ID_VALUE, "ID");
   check(apb(1, EQR_ID, 1, NULL), "write to ID is an error");
-  check(apb(0, 0x0028, 0, NULL), "unmapped address is an error");
+  check(apb(0, 0x002C, 0, NULL), "unmapped address is an error");
   apb(1, EQR_DC, 0xFFFFFFFFu, NULL);
   apb(0, EQR_DC, 0, &value);
   check_value(value, 0x0FFF0FFF, "DC unused bits read 0");
@@ -1516,6 +1737,9 @@ int main(void) {
   test_peer_disable();
   test_link_jump();
   test_link_crc_base();
+  test_peer_delay_register();
+  test_peer_delay_arrival();
+  test_peer_delay_jump();
   test_wait_timing();
   test_trigger_queue();
   test_window_queue();
