@@ -9,8 +9,10 @@ static int64_t jump_last;
 static int64_t jump_before;
 static int64_t empty_tick[4];
 
+/* The last release cycle, tick 0, counts as a jump for the ignored ticks, because a jump the peers saw
+   during the reset was not seen here */
 void eqr_link_reset(void) {
-  jump_last = -1000;
+  jump_last = 0;
   jump_before = -1000;
   for (int index = 0; index < 4; index++) empty_tick[index] = -1000;
   eqr_m.tx_seq = 0;
@@ -133,11 +135,11 @@ void eqr_link_rx(const int *rx_valid, const int *rx_data) {
 
     if (eqr_m.tick == empty_tick[eqr_m.tick & 3]) clear_port(port);
 
-    /* Hold a new frame for one cycle, stamped with its arrival time */
+    /* Hold a new frame for one cycle, stamped with its arrival time, which stops at 0 */
     if (!ignored_now(p) && enabled && rx_valid[p]) {
       port->held = 1;
       port->held_data = rx_data[p] & 0xFFFF;
-      port->held_ts = (int64_t)(((uint64_t)eqr_m.ts - (uint64_t)eqr_m.peer_delay[p]) & TS_MASK);
+      port->held_ts = eqr_m.ts >= eqr_m.peer_delay[p] ? eqr_m.ts - eqr_m.peer_delay[p] : 0;
     }
   }
 }

@@ -1553,11 +1553,12 @@ static void play_ports(const int *data0, const int *data1, int first, int last, 
   }
 }
 
+/* Set the delays and enables and run past the ticks that the reset release ignores */
 static void delay_from_reset(uint32_t delays, uint32_t enabled) {
   start_from_reset();
   apb(1, EQR_PEER_DELAY, delays, NULL);
   apb(1, EQR_PEER_ENABLE, enabled, NULL);
-  run(2);
+  run(12);
 }
 
 /* Peer WAIT on port 0 with an earliest time, each outcome on its own channel */
@@ -1621,13 +1622,32 @@ static void test_peer_delay_arrival(void) {
     check_value(outcome, cases[index].outcome, cases[index].title);
   }
 
-  /* The subtraction wraps at 2^48: the frame in the jump cycle to stamp 2 arrives at 2^48 - 5 */
+  /* Arrival times stop at 0: the frame in the jump cycle to stamp 2 arrives at 0, and one at stamp 7 at 0 */
   struct rx_port after[DELAY_SPAN];
   delay_from_reset(7, 1);
   const int at_jump[] = {eqr_frame(1, 0, 0), eqr_frame(2, 0, 0), -1};
   play_ports(at_jump, NULL, -1, 1, 2, 0, after, NULL);
-  check(after[2].count == 2 && after[2].queue[1].arrival == (int64_t)(TS_MASK - 4),
-        "frame in the jump cycle to stamp 2 on a port with D 7 arrives at 2^48 - 5");
+  check(after[2].count == 2 && after[2].queue[1].arrival == 0,
+        "frame in the jump cycle to stamp 2 on a port with D 7 arrives at 0, not near 2^48");
+  /* Across the wrap of the timestamp, which is not a jump, the stamps below D arrive at 0 */
+  delay_from_reset(7, 1);
+  bench_ts = (int64_t)TS_MASK - 19;
+  run(16);
+  int seq = 0;
+  for (int cycle = 0; cycle < 14; cycle++) {
+    bench_ts &= (int64_t)TS_MASK;
+    if (bench_ts == (int64_t)TS_MASK || bench_ts == 0 || bench_ts == 6 || bench_ts == 7 || bench_ts == 8) {
+      frames_on_port[0] = 1;
+      frame_data[0] = eqr_frame(seq++, 0, 0);
+    }
+    run(1);
+  }
+  run(2);
+  struct rx_port *port = eqr_link_port(0);
+  check(port->count == 5 && port->queue[0].arrival == (int64_t)TS_MASK - 7 && port->queue[1].arrival == 0 &&
+            port->queue[2].arrival == 0 && port->queue[3].arrival == 0 && port->queue[4].arrival == 1,
+        "D 7 across the wrap: stamps 2^48 - 1, 0, 6, 7 and 8 arrive at 2^48 - 8, 0, 0, 0 and 1");
+  check_value(read_counter(EQR_ERR_TIMEBASE), 1, "the wrap is not a jump");
 }
 
 static void test_peer_delay_jump(void) {
@@ -1681,6 +1701,44 @@ static void test_peer_delay_jump(void) {
         "second jump at J + 8: frame at J + 20 sets the base unmarked");
   check_value(read_counter(EQR_ERR_TIMEBASE), 2, "second jump: timebase errors");
   check_value(read_counter(EQR_ERR_CRC), 0, "second jump: bad CRC at J + 19 not counted");
+
+  /* The last release cycle counts as a jump cycle: with D 7 written and the port enabled right after the
+     release, frames up to 11 cycles after it are not taken */
+  start_from_reset();
+  apb(1, EQR_PEER_DELAY, 7, NULL);
+  apb(1, EQR_PEER_ENABLE, 1, NULL);
+  for (int tick = 4; tick <= 13; tick++) {
+    frames_on_port[0] = 1;
+    frame_data[0] = tick == 8 ? BAD_CRC(eqr_frame(tick, 0, 0)) : eqr_frame(tick, 0, 0);
+    run(1);
+    after0[tick] = *eqr_link_port(0);
+  }
+  run(2);
+  check(after0[12].count == 0 && !after0[12].based, "reset release, D 7: nothing taken up to 11 cycles after it");
+  check(eqr_link_port(0)->count == 2 && eqr_link_port(0)->queue[0].seq == 12 && eqr_link_port(0)->queue[0].marks == 0,
+        "reset release, D 7: the frame 12 cycles after it sets the base unmarked");
+  check_value(read_counter(EQR_ERR_CRC), 0, "reset release, D 7: bad CRC in the ignored cycles not counted");
+
+  /* The delay written at J + 1 while the port is disabled counts in the cycles after it */
+  start_from_reset();
+  run(12);
+  for (int rel = 0; rel <= 14; rel++) {
+    if (rel == 0) bench_ts = DELAY_JUMP_TS;
+    if (rel == 1) {
+      apb(1, EQR_PEER_DELAY, 7, NULL);
+    } else if (rel == 2) {
+      apb(1, EQR_PEER_ENABLE, 1, NULL);
+    } else {
+      frames_on_port[0] = 1;
+      frame_data[0] = eqr_frame(rel, 0, 0);
+      run(1);
+    }
+    after0[rel] = *eqr_link_port(0);
+  }
+  run(2);
+  check(after0[12].count == 0 && !after0[12].based, "delay 7 written at J + 1: nothing taken up to J + 11");
+  check(eqr_link_port(0)->count == 3 && eqr_link_port(0)->queue[0].seq == 12,
+        "delay 7 written at J + 1: frame at J + 12 sets the base");
 
   /* Skewed ports: port 0 with D 1 takes from J + 6, port 1 with D 6 from J + 11 */
   if (NUM_PEERS < 2) return;
