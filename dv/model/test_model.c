@@ -1684,7 +1684,8 @@ static void test_peer_delay_jump(void) {
   play_ports(frames, NULL, -4, 6, DELAY_JUMP_TS, 0, after0, NULL);
   run(4);
   check(after0[4 + 5].count == 0 && !after0[4 + 5].based, "D 0: nothing taken from J + 1 to J + 4");
-  check(after0[4 + 6].count == 1 && after0[4 + 6].queue[0].seq == 12 && after0[4 + 6].queue[0].arrival == DELAY_JUMP_TS + 5,
+  check(after0[4 + 6].count == 1 && after0[4 + 6].queue[0].seq == 12 &&
+            after0[4 + 6].queue[0].arrival == DELAY_JUMP_TS + 5,
         "D 0: frame at J + 5 sets the base, arrival J + 5");
   check_value(read_counter(EQR_ERR_CRC), 0, "D 0: bad CRC at J + 4 not counted");
 
@@ -1715,7 +1716,8 @@ static void test_peer_delay_jump(void) {
   }
   run(2);
   check(after0[12].count == 0 && !after0[12].based, "reset release, D 7: nothing taken up to 11 cycles after it");
-  check(eqr_link_port(0)->count == 2 && eqr_link_port(0)->queue[0].seq == 12 && eqr_link_port(0)->queue[0].marks == 0,
+  check(eqr_link_port(0)->count == 2 && eqr_link_port(0)->queue[0].seq == 12 &&
+            eqr_link_port(0)->queue[0].marks == 0,
         "reset release, D 7: the frame 12 cycles after it sets the base unmarked");
   check_value(read_counter(EQR_ERR_CRC), 0, "reset release, D 7: bad CRC in the ignored cycles not counted");
 
@@ -1751,10 +1753,12 @@ static void test_peer_delay_jump(void) {
   play_ports(frames, frames1, -2, 12, DELAY_JUMP_TS, 0, after0, after1);
   run(4);
   check(after0[2 + 6].count == 0 && !after0[2 + 6].based, "D 1: nothing taken from J + 1 to J + 5");
-  check(after0[2 + 7].count == 1 && after0[2 + 7].queue[0].seq == 8 && after0[2 + 7].queue[0].arrival == DELAY_JUMP_TS + 5,
+  check(after0[2 + 7].count == 1 && after0[2 + 7].queue[0].seq == 8 &&
+            after0[2 + 7].queue[0].arrival == DELAY_JUMP_TS + 5,
         "D 1: frame at J + 6 sets the base, arrival J + 5");
   check(after1[2 + 11].count == 0 && !after1[2 + 11].based, "D 6: nothing taken from J + 1 to J + 10");
-  check(after1[2 + 12].count == 1 && after1[2 + 12].queue[0].seq == 3 && after1[2 + 12].queue[0].arrival == DELAY_JUMP_TS + 5,
+  check(after1[2 + 12].count == 1 && after1[2 + 12].queue[0].seq == 3 &&
+            after1[2 + 12].queue[0].arrival == DELAY_JUMP_TS + 5,
         "D 6: frame at J + 11 sets the base, arrival J + 5");
   check_value(read_counter(EQR_ERR_LOST_FRAMES), 0, "skewed ports: no frame lost");
 }
