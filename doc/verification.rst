@@ -18,7 +18,8 @@ Tests
    * - ``make model-test``
      - Known-answer checks of the reference model (CRC-8, NCO tables and
        correction, IQ correction, early decision, discriminator, sequencer
-       timing rules and short end-to-end cases), and the model's own bit-true
+       timing rules, the link's receive rules and port delays, and short
+       end-to-end cases), and the model's own bit-true
        result against its ideal result over a phase sweep
    * - ``make nco-test``
      - NCO bit-exact against an independent Python model of the tables and the
@@ -63,7 +64,10 @@ Top-level scenarios
 Each scenario of ``make tb-test`` is a named list of host operations and
 stimulus settings in ``dv/stim/``. Its traces and the ready pattern of the
 stream sink are drawn from generators seeded from the scenario's name and the
-run seed, so you get the same run from a scenario alone as in the suite. The scenarios cover ordinary operation
+run seed, so you get the same run from a scenario alone as in the suite. The
+testbench passes each peer's frames to its receive port through a link of 0 to
+7 cycles that the scenario sets, and the scenario writes the same delay into
+PEER_DELAY before it enables the port. The scenarios cover ordinary operation
 (``one_tone``, ``eight_tones``, ``feedback``), the corner cases of the
 requirements (``cable_delay``, ``early_first_cycle``, ``result_timeout``,
 ``swap_mid_shot``, ``band_edge``, ``gap_final_cycle``), one scenario per review
@@ -173,6 +177,28 @@ on record order, counters or program outcome.
      - A bad CRC before the base frame after reset, after an enable and after
        a jump marks the base frame LINK_CRC, so the peer WAIT takes its flag
        policy
+   * - ``link_delay_jump_max``, ``link_delay_jump_zero``,
+       ``link_delay_jump_skew``
+     - Peer frames on every port cycle from 4 before to 6 + D after a forward
+       or backward jump, on two ports with delays 7 and 7, 0 and 0, and 1 and
+       6, with a program started right after the jump. Nothing in the 4 + D
+       cycles after the jump cycle is taken or counted, and the first frame
+       after them sets the base
+   * - ``link_delay_earliest``
+     - Peer WAITs on ports with delays 7 and 0 whose earliest time is 1 cycle
+       before, at and 1 cycle after the arrival time of a frame both peers
+       sent in the same cycle
+   * - ``link_delay_aborted_send``
+     - A peer's SENDs up to its TIMEBASE abort, on a port with delay 2. They
+       fall in the ignored cycles, so after the restart they neither set the
+       base nor complete a WAIT
+   * - ``link_delay_write``
+     - PEER_DELAY written while the port is enabled, which keeps its field,
+       and while it is disabled, in the access right after the enable and the
+       disable, with the earliest-time bracket showing the delay in use. A
+       delay written right after a jump or after the reset release, with the
+       port enabled next, counts in the ignored cycles. A reset clears the
+       register
 
 Coverage
 --------

@@ -244,13 +244,13 @@ static void build_registers(void) {
   expect_error_write(EQR_BUILD, 0);
   expect_error_write(EQR_STATUS, 0);
   expect_error_write(EQR_IRQ_CODE, 0);
-  expect_error_read(0x0028u);
+  expect_error_read(0x002Cu);
   expect_error_read(0x00FCu);
   expect_error_read(0x0110u);
   expect_error_read(EQR_ERR(EQR_NUM_ERR));
   expect_error_read(EQR_TONE_BASE(0) + 0x48u);
   expect_error_read(0x2000u + 8u * 1024u);
-  expect_error_write(0x0028u, 1);
+  expect_error_write(0x002Cu, 1);
   if (tones < 8) {
     expect_error_read(EQR_NCO_FREQ(tones));
     expect_error_write(EQR_NCO_FREQ(tones), 1);
@@ -429,6 +429,7 @@ static const struct scenario_table tables[] = {
     {eqr_jump_scenarios, &eqr_jump_scenario_count},
     {eqr_pair_scenarios, &eqr_pair_scenario_count},
     {eqr_trigq_scenarios, &eqr_trigq_scenario_count},
+    {eqr_linkdelay_scenarios, &eqr_linkdelay_scenario_count},
 };
 
 #define TABLE_COUNT ((int)(sizeof tables / sizeof tables[0]))

@@ -49,6 +49,7 @@ struct eqr_stim_config {
   int burst_at;
   int gap_at;
   void (*peers)(int64_t ts, int *rx_valid, int *rx_data);
+  int peer_delay[EQR_STIM_PORTS];
 };
 
 /* Gap placement: random, or on the window's last ADC cycle */
@@ -64,6 +65,13 @@ struct eqr_stim_shot {
   int decayed;
   int burst;
   int gap;
+};
+
+/* A peer frame as it reached the design's receive port */
+struct eqr_stim_port_frame_seen {
+  int64_t ts;
+  int port;
+  int data;
 };
 
 /* A trigger as it left the design */
@@ -83,8 +91,12 @@ int eqr_stim_shot_count(void);
 const struct eqr_stim_shot *eqr_stim_shot_at(int index);
 int eqr_stim_trigger_count(void);
 const struct eqr_stim_trigger_seen *eqr_stim_trigger_at(int index);
+int eqr_stim_port_frame_count(void);
+const struct eqr_stim_port_frame_seen *eqr_stim_port_frame_at(int index);
 
 /* Bench side of the scenarios beyond the fixed DPI interface */
+int eqr_stim_peer_delay(int port);
+void eqr_stim_port_frame(int64_t ts, int port, int data);
 int eqr_scn_count(void);
 const char *eqr_scn_name(int index);
 int eqr_scn_strobe(void);

@@ -139,6 +139,8 @@ extern const struct scenario eqr_pair_scenarios[];
 extern const int eqr_pair_scenario_count;
 extern const struct scenario eqr_trigq_scenarios[];
 extern const int eqr_trigq_scenario_count;
+extern const struct scenario eqr_linkdelay_scenarios[];
+extern const int eqr_linkdelay_scenario_count;
 
 /* Checks and the op list */
 void check(int condition, const char *what);

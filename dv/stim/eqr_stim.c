@@ -48,6 +48,9 @@ static int history_capacity;
 static struct eqr_stim_trigger_seen *trigger_log;
 static int trigger_count;
 static int trigger_capacity;
+static struct eqr_stim_port_frame_seen *port_log;
+static int port_count;
+static int port_capacity;
 
 static int latencies[EQR_STIM_MAX_LATENCIES];
 static int latency_count;
@@ -102,6 +105,7 @@ void eqr_stim_open(const struct eqr_stim_config *settings, uint64_t seed) {
   count_decayed = 0;
   history_count = 0;
   trigger_count = 0;
+  port_count = 0;
 }
 
 /* Grow a log by one entry */
@@ -126,6 +130,20 @@ int eqr_stim_trigger_count(void) { return trigger_count; }
 
 const struct eqr_stim_trigger_seen *eqr_stim_trigger_at(int index) {
   return index >= 0 && index < trigger_count ? &trigger_log[index] : 0;
+}
+
+/* Peer links: the bench delays each peer's sends by its port's cycles and reports what reached the port */
+int eqr_stim_peer_delay(int port) { return port >= 0 && port < EQR_STIM_PORTS ? config.peer_delay[port] : 0; }
+
+void eqr_stim_port_frame(int64_t ts, int port, int data) {
+  port_log = grow(port_log, port_count, &port_capacity, sizeof *port_log);
+  port_log[port_count++] = (struct eqr_stim_port_frame_seen){ts, port, data & 0xFFFF};
+}
+
+int eqr_stim_port_frame_count(void) { return port_count; }
+
+const struct eqr_stim_port_frame_seen *eqr_stim_port_frame_at(int index) {
+  return index >= 0 && index < port_count ? &port_log[index] : 0;
 }
 
 void eqr_stim_jump(int64_t ts) {

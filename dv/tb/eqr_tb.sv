@@ -408,6 +408,7 @@ module eqr_tb;
     sink.ready_percent = 100;
     sink.reseed(eqr_scn_seed());
     sink.arm_hold(-1);
+    adc.flush();
     host = HOST_RESET;
     host_count = BENCH_RESET_CYCLES;
 

@@ -55,6 +55,12 @@ package eqr_tb_pkg;
     output int rx_valid[7],
     output int rx_data[7]
   );
+  import "DPI-C" function int eqr_stim_peer_delay(input int port);
+  import "DPI-C" function void eqr_stim_port_frame(
+    input longint ts,
+    input int port,
+    input int data
+  );
   import "DPI-C" function void eqr_stim_trigger(
     input longint ts,
     input int channel,
