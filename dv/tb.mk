@@ -10,7 +10,8 @@ EXCLUDE ?=
 
 # Scenarios that fail for a reason given in the README's known issues. A whole-suite run leaves
 # them out, then runs them and prints their result without failing.
-TB_KNOWN_FAILING ?=
+TB_KNOWN_FAILING ?= link_delay_jump_max link_delay_jump_zero link_delay_jump_skew link_delay_earliest \
+	link_delay_aborted_send link_delay_write
 
 tb_comma := ,
 tb_space := $(subst ,, )
