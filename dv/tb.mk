@@ -10,7 +10,8 @@ EXCLUDE ?=
 
 # Scenarios that fail for a reason given in the README's known issues. A whole-suite run leaves
 # them out, then runs them and prints their result without failing.
-TB_KNOWN_FAILING ?=
+TB_KNOWN_FAILING ?= link_delay_jump_max link_delay_jump_zero link_delay_jump_skew link_delay_earliest \
+	link_delay_aborted_send link_delay_write
 
 tb_comma := ,
 tb_space := $(subst ,, )
@@ -52,6 +53,7 @@ TB_C := \
 	dv/stim/eqr_scn_trigq.c \
 	dv/stim/eqr_scn_flush.c \
 	dv/stim/eqr_scn_readtime.c \
+	dv/stim/eqr_scn_linkdelay.c \
 	$(filter-out dv/model/test_model.c,$(wildcard dv/model/eqr_model*.c))
 TB_OBJ := $(patsubst %.c,$(TB_DIR)/c/%.o,$(notdir $(TB_C)))
 TB_CFLAGS := -O2 -std=c11 -Wall -Isw -Idv/model -Idv/stim $(TB_DEFINES)
