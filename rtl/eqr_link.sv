@@ -7,9 +7,10 @@ module eqr_link
     input logic rst_n,
 
     // Timebase and control
-    input logic [      TS_W-1:0] ts_i,
-    input logic [PEER_PORTS-1:0] host_link_peer_en_i,
-    input logic                  acq_link_tb_jump_i,
+    input logic        [      TS_W-1:0] ts_i,
+    input logic        [PEER_PORTS-1:0] host_link_peer_en_i,
+    input peer_delay_t [PEER_PORTS-1:0] host_link_peer_delay_i,
+    input logic                         acq_link_tb_jump_i,
 
     // Frames from and to the sequencer
     input  link_send_t                   seq_link_send_i,
@@ -28,8 +29,10 @@ module eqr_link
   localparam int RXQ_COUNT_W = $clog2(RXQ_DEPTH + 1);
   localparam logic [RXQ_COUNT_W-1:0] RXQ_FULL = RXQ_DEPTH[RXQ_COUNT_W-1:0];
   localparam int JUMP_IGNORE_CYCLES = 4;
-  localparam int IGNORE_COUNT_W = $clog2(JUMP_IGNORE_CYCLES);
-  localparam logic [IGNORE_COUNT_W-1:0] IGNORE_RELOAD = IGNORE_COUNT_W'(JUMP_IGNORE_CYCLES - 1);
+  localparam int JUMP_AGE_MAX = JUMP_IGNORE_CYCLES + 2 ** PEER_DELAY_W - 1;
+  localparam int JUMP_AGE_W = $clog2(JUMP_AGE_MAX + 1);
+  localparam logic [JUMP_AGE_W-1:0] JUMP_AGE_LIMIT = JUMP_AGE_W'(JUMP_AGE_MAX);
+  localparam logic [JUMP_AGE_W-1:0] JUMP_AGE_RESTART = JUMP_AGE_W'(2);
 
   typedef struct packed {
     logic [LINKSEQ_W-1:0] seq;
@@ -87,71 +90,97 @@ module eqr_link
   end
 
   if (NUM_PEERS > 0) begin : gen_rx
-    logic [IGNORE_COUNT_W-1:0] ignore_count_q;
-    logic                      jump_ignore;
+    logic [JUMP_AGE_W-1:0] jump_age_q;
+    logic [      TS_W-1:0] port_ts_q;
 
-    // Drop frames checked in the emptying cycle at a jump and the three cycles after it, uncounted,
-    // because a peer can still send them from its aborted shot. Every jump restarts the count.
+    // Count cycles from the jump cycle to the port cycle of the frame being checked
+    // The jump arrives two cycles after its jump cycle, while the frame of the cycle after the jump
+    // is checked, so it loads 2 for the next frame. The reset value 0 makes the last release cycle
+    // a jump cycle, and a jump arriving in the first cycle after reset is older than that, so it
+    // does not restart the count. The count saturates at 4 + 7, past the ignored cycles of every
+    // delay.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        ignore_count_q <= '0;
-      end else if (acq_link_tb_jump_i) begin
-        ignore_count_q <= IGNORE_RELOAD;
-      end else if (ignore_count_q != '0) begin
-        ignore_count_q <= ignore_count_q - 1'b1;
+        jump_age_q <= '0;
+      end else if (acq_link_tb_jump_i && (jump_age_q != '0)) begin
+        jump_age_q <= JUMP_AGE_RESTART;
+      end else if (jump_age_q != JUMP_AGE_LIMIT) begin
+        jump_age_q <= jump_age_q + 1'b1;
       end
     end
 
-    assign jump_ignore = acq_link_tb_jump_i || (ignore_count_q != '0);
+    // Register the port cycle's timestamp
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_ts_q <= '0;
+      end else begin
+        port_ts_q <= ts_i;
+      end
+    end
 
     for (genvar p = 0; p < NUM_PEERS; p++) begin : gen_port
-      logic                         enable;
-      logic                         in_valid_q;
-      frame_t                       in_frame_q;
-      logic       [       TS_W-1:0] in_arrival_q;
+      logic                          enable;
+      logic                          port_ignore;
+      logic                          in_valid_q;
+      logic                          in_ignore_q;
+      frame_t                        in_frame_q;
+      peer_delay_t                   in_delay_q;
+      logic                          arrival_early;
+      logic        [       TS_W-1:0] arrival;
 
-      logic                         base_valid_q;
-      logic       [  LINKSEQ_W-1:0] last_seq_q;
-      logic                         crc_pending_q;
-      logic                         loss_pending_q;
+      logic                          base_valid_q;
+      logic        [  LINKSEQ_W-1:0] last_seq_q;
+      logic                          crc_pending_q;
+      logic                          loss_pending_q;
 
-      rxq_entry_t                   entry_q        [RXQ_DEPTH];
-      logic       [  RXQ_PTR_W-1:0] write_ptr_q;
-      logic       [  RXQ_PTR_W-1:0] read_ptr_q;
-      logic       [RXQ_COUNT_W-1:0] count_q;
+      rxq_entry_t                    entry_q        [RXQ_DEPTH];
+      logic        [  RXQ_PTR_W-1:0] write_ptr_q;
+      logic        [  RXQ_PTR_W-1:0] read_ptr_q;
+      logic        [RXQ_COUNT_W-1:0] count_q;
 
-      logic                         take;
-      logic                         crc_good;
-      logic                         good;
-      logic                         crc_error;
-      logic       [  LINKSEQ_W-1:0] gap;
-      logic                         mark_loss;
-      logic                         mark_crc;
-      logic                         flush;
-      logic                         pop_taken;
-      logic                         room;
-      logic                         push;
-      rxq_entry_t                   push_entry;
+      logic                          take;
+      logic                          crc_good;
+      logic                          good;
+      logic                          crc_error;
+      logic        [  LINKSEQ_W-1:0] gap;
+      logic                          mark_loss;
+      logic                          mark_crc;
+      logic                          flush;
+      logic                          pop_taken;
+      logic                          room;
+      logic                          push;
+      rxq_entry_t                    push_entry;
 
       assign enable = host_link_peer_en_i[p];
+
+      // Mark a frame up to 4 + D cycles after the jump cycle
+      // The port cycle is one past the age of the frame being checked, or 2 when the jump arrives.
+      assign port_ignore = acq_link_tb_jump_i
+          || (jump_age_q < JUMP_AGE_W'(JUMP_IGNORE_CYCLES) + JUMP_AGE_W'(host_link_peer_delay_i[p]));
 
       // Register the port
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          in_valid_q   <= 1'b0;
-          in_frame_q   <= '0;
-          in_arrival_q <= '0;
+          in_valid_q  <= 1'b0;
+          in_ignore_q <= 1'b0;
+          in_frame_q  <= '0;
+          in_delay_q  <= '0;
         end else begin
           in_valid_q <= link_rx_valid_i[p] && enable;
           if (link_rx_valid_i[p]) begin
-            in_frame_q   <= link_rx_data_i[p];
-            in_arrival_q <= ts_i;
+            in_ignore_q <= port_ignore;
+            in_frame_q  <= link_rx_data_i[p];
+            in_delay_q  <= host_link_peer_delay_i[p];
           end
         end
       end
 
+      // Subtract the port delay from the arrival time, stopping at 0
+      assign {arrival_early, arrival} = {1'b0, port_ts_q} - {1'b0, TS_W'(in_delay_q)};
+
       // Check CRC and sequence
-      assign take = in_valid_q && enable && !jump_ignore;
+      // The frame checked in the cycle the jump arrives was on the port in the first ignored cycle.
+      assign take = in_valid_q && enable && !acq_link_tb_jump_i && !in_ignore_q;
       assign crc_good = (crc8(in_frame_q[FRAME_W-1:8]) == in_frame_q.crc);
       assign good = take && crc_good;
       assign crc_error = take && !crc_good;
@@ -171,7 +200,7 @@ module eqr_link
               flagged: in_frame_q.flagged,
               loss: mark_loss,
               crc_mark: mark_crc,
-              arrival: in_arrival_q
+              arrival: arrival_early ? '0 : arrival
           };
 
       // Track the sequence base and marks
@@ -246,7 +275,15 @@ module eqr_link
     // verilator lint_off UNUSEDSIGNAL
     // Without peers the one receive port is present but ignored.
     logic unused_inputs;
-    assign unused_inputs = ^{ts_i, host_link_peer_en_i, acq_link_tb_jump_i, seq_link_pop_i, link_rx_valid_i, link_rx_data_i};
+    assign unused_inputs = ^{
+        ts_i,
+        host_link_peer_en_i,
+        host_link_peer_delay_i,
+        acq_link_tb_jump_i,
+        seq_link_pop_i,
+        link_rx_valid_i,
+        link_rx_data_i
+    };
     // verilator lint_on UNUSEDSIGNAL
 
     assign link_seq_head_o = '0;

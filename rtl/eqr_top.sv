@@ -118,6 +118,7 @@ module eqr_top
   peer_frame_t [  PEER_PORTS-1:0]    link_seq_head;
   err_inc_t                          link_err;
   logic        [  PEER_PORTS-1:0]    host_link_peer_en;
+  peer_delay_t [  PEER_PORTS-1:0]    host_link_peer_delay;
 
   // Reset release
   eqr_reset_sync u_reset_sync (
@@ -295,20 +296,24 @@ module eqr_top
       .m_axis_tlast            (m_axis_tlast)
   );
 
+  // Temporary until the host drives the port delays from PEER_DELAY
+  assign host_link_peer_delay = '0;
+
   eqr_link u_link (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .ts_i               (ts_i),
-      .host_link_peer_en_i(host_link_peer_en),
-      .acq_link_tb_jump_i (acq_tb_jump),
-      .seq_link_send_i    (seq_link_send),
-      .link_seq_head_o    (link_seq_head),
-      .seq_link_pop_i     (seq_link_pop),
-      .link_err_o         (link_err),
-      .link_tx_valid_o    (link_tx_valid_o),
-      .link_tx_data_o     (link_tx_data_o),
-      .link_rx_valid_i    (link_rx_valid_i),
-      .link_rx_data_i     (link_rx_data_i)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .ts_i                  (ts_i),
+      .host_link_peer_en_i   (host_link_peer_en),
+      .host_link_peer_delay_i(host_link_peer_delay),
+      .acq_link_tb_jump_i    (acq_tb_jump),
+      .seq_link_send_i       (seq_link_send),
+      .link_seq_head_o       (link_seq_head),
+      .seq_link_pop_i        (seq_link_pop),
+      .link_err_o            (link_err),
+      .link_tx_valid_o       (link_tx_valid_o),
+      .link_tx_data_o        (link_tx_data_o),
+      .link_rx_valid_i       (link_rx_valid_i),
+      .link_rx_data_i        (link_rx_data_i)
   );
 
   // Trigger port
