@@ -6,9 +6,10 @@ module eqr_link_sva
     input logic clk,
     input logic rst_n,
 
-    input logic [      TS_W-1:0] ts,
-    input logic [PEER_PORTS-1:0] peer_en,
-    input logic                  tb_jump,
+    input logic        [      TS_W-1:0] ts,
+    input logic        [PEER_PORTS-1:0] peer_en,
+    input peer_delay_t [PEER_PORTS-1:0] delay,
+    input logic                         tb_jump,
 
     input link_send_t                   send,
     input peer_frame_t [PEER_PORTS-1:0] head,
@@ -24,6 +25,14 @@ module eqr_link_sva
 
   localparam int COUNT_W = $clog2(RXQ_DEPTH + 1);
   localparam logic [COUNT_W-1:0] RXQ_FULL = RXQ_DEPTH[COUNT_W-1:0];
+  localparam int IGNORE_CYCLES = 4;
+  localparam int DELAY_MAX = 2 ** PEER_DELAY_W - 1;
+
+  // Arrival time of a frame on the port at time port_time
+  function automatic logic [TS_W-1:0] arrival_time(input logic [TS_W-1:0] port_time,
+                                                   input peer_delay_t port_delay);
+    return (port_time < TS_W'(port_delay)) ? '0 : port_time - TS_W'(port_delay);
+  endfunction
 
   logic                     checking_q;
   logic     [LINKSEQ_W-1:0] expected_seq_q;
@@ -84,37 +93,90 @@ module eqr_link_sva
     // verilator lint_off UNUSEDSIGNAL
     // Without peers the receive side has nothing to check beyond an empty head.
     logic unused_inputs;
-    assign unused_inputs = ^{ts, peer_en, tb_jump, pop, rx_valid, rx_data, rxq_count};
+    assign unused_inputs = ^{ts, peer_en, delay, tb_jump, pop, rx_valid, rx_data, rxq_count};
     // verilator lint_on UNUSEDSIGNAL
 
     no_peer_frames :
     assert property (@(posedge clk) disable iff (!checking_q) !head[0].valid && (link_err == '0));
   end else begin : gen_peers
-    localparam int JUMP_HISTORY = 3;
+    localparam int JUMP_HISTORY = IGNORE_CYCLES - 1 + DELAY_MAX;
+    localparam int AGE_W = $clog2(IGNORE_CYCLES + DELAY_MAX + 1);
 
-    logic [JUMP_HISTORY-1:0] jump_history_q;
-    logic                    jump_window;
+    logic                                       settled_q;
+    logic                                       release_jump;
+    logic                                       jump_mark;
+    logic     [JUMP_HISTORY-1:0]                jump_history_q;
+    logic                                       jump_window;
+    logic     [       AGE_W-1:0]                jump_age;
+    logic     [  PEER_PORTS-1:0]                model_crc_error;
+    logic     [  PEER_PORTS-1:0][LINKSEQ_W-1:0] model_lost;
+    logic     [  PEER_PORTS-1:0]                model_overflow;
+    err_inc_t                                   model_err;
+    err_inc_t                                   model_err_q;
 
-    // Mark the four check cycles that start with the emptying at a jump
+    // Mark jumps as the link sees them, two cycles after the jump cycle
+    // The last release cycle counts as a jump cycle, so its mark falls in the second cycle after
+    // reset, the first checked cycle. Bit i of the history holds the mark of i + 1 cycles ago.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        settled_q      <= 1'b0;
         jump_history_q <= '0;
       end else begin
-        jump_history_q <= {jump_history_q[JUMP_HISTORY-2:0], tb_jump};
+        settled_q      <= checking_q;
+        jump_history_q <= {jump_history_q[JUMP_HISTORY-2:0], jump_mark};
       end
     end
 
-    assign jump_window = tb_jump || (jump_history_q != '0);
+    assign release_jump = checking_q && !settled_q;
+    assign jump_mark = tb_jump || release_jump;
+
+    // Mark the first four check cycles, which every delay ignores
+    assign jump_window = jump_mark || (jump_history_q[IGNORE_CYCLES-2:0] != '0);
+
+    // Count from the latest mark to the port cycle being checked, saturating at 4 + 7
+    always_comb begin
+      jump_age = AGE_W'(IGNORE_CYCLES + DELAY_MAX);
+      for (int i = JUMP_HISTORY - 1; i >= 0; i--) begin
+        if (jump_history_q[i]) begin
+          jump_age = AGE_W'(i + 2);
+        end
+      end
+      if (!settled_q) begin
+        jump_age = AGE_W'(checking_q);
+      end
+    end
 
     helper_ignore :
     assert property (@(posedge clk) disable iff (!checking_q)
-      eqr_link.gen_rx.ignore_count_q == (jump_history_q[0] ? 2'd3
-        : jump_history_q[1] ? 2'd2 : jump_history_q[2] ? 2'd1 : 2'd0));
+      eqr_link.gen_rx.jump_age_q == jump_age);
 
     jump_window_counts_nothing :
     assert property (@(posedge clk) disable iff (!checking_q)
       jump_window |=> (link_err.crc == '0) && (link_err.lost_frames == '0)
         && (link_err.queue_overflow == '0));
+
+    // Sum the reference's error events over ports
+    always_comb begin
+      model_err = '0;
+      for (int p = 0; p < PEER_PORTS; p++) begin
+        model_err.crc            = model_err.crc + ERR_INC_W'(model_crc_error[p]);
+        model_err.lost_frames    = model_err.lost_frames + ERR_INC_W'(model_lost[p]);
+        model_err.queue_overflow = model_err.queue_overflow + ERR_INC_W'(model_overflow[p]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        model_err_q <= '0;
+      end else begin
+        model_err_q <= model_err;
+      end
+    end
+
+    errors_as_reference :
+    assert property (@(posedge clk) disable iff (!checking_q)
+      (link_err.crc == model_err_q.crc) && (link_err.lost_frames == model_err_q.lost_frames)
+        && (link_err.queue_overflow == model_err_q.queue_overflow));
 
     for (genvar p = 0; p < NUM_PEERS; p++) begin : gen_port
       logic frame_good;
@@ -137,16 +199,6 @@ module eqr_link_sva
       jump_window_takes_nothing :
       assert property (@(posedge clk) disable iff (!checking_q) jump_window |=> (rxq_count[p] == '0));
 
-      // A good frame into an empty queue is at the head two cycles after the port
-      frame_fixed_latency :
-      assert property (@(posedge clk) disable iff (!checking_q)
-        frame_good && peer_en[p] ##1 peer_en[p] && !jump_window && (rxq_count[p] == '0)
-          |=> head[p].valid && (head[p].seq == $past(
-          rx_data[p][FRAME_W-1:FRAME_W-LINKSEQ_W], 2
-      )) && (head[p].arrival == $past(
-          ts, 2
-      )));
-
       // Reference receive queue, built from the frame rules
       typedef struct packed {
         logic [LINKSEQ_W-1:0] seq;
@@ -158,26 +210,42 @@ module eqr_link_sva
 
       localparam int MODEL_PTR_W = $clog2(RXQ_DEPTH);
 
-      model_entry_t                   model_entry_q        [RXQ_DEPTH];
-      logic         [MODEL_PTR_W-1:0] model_read_q;
-      logic         [    COUNT_W-1:0] model_count_q;
-      logic                           model_port_valid_q;
-      logic         [    FRAME_W-1:0] model_port_frame_q;
-      logic         [       TS_W-1:0] model_port_time_q;
-      logic                           model_base_q;
-      logic         [  LINKSEQ_W-1:0] model_last_seq_q;
-      logic                           model_crc_pending_q;
-      logic                           model_loss_pending_q;
-      logic                           model_taken;
-      logic                           model_good;
-      logic                           model_flush;
-      logic                           model_pop;
-      logic                           model_push;
-      logic                           model_mark_loss;
-      logic                           model_mark_crc;
-      model_entry_t                   model_head;
+      model_entry_t                    model_entry_q        [RXQ_DEPTH];
+      logic         [ MODEL_PTR_W-1:0] model_read_q;
+      logic         [     COUNT_W-1:0] model_count_q;
+      logic                            model_port_valid_q;
+      logic         [     FRAME_W-1:0] model_port_frame_q;
+      logic         [        TS_W-1:0] model_port_time_q;
+      peer_delay_t                     model_port_delay_q;
+      logic         [        TS_W-1:0] model_arrival;
+      logic         [JUMP_HISTORY-1:0] model_ignore_reach;
+      logic                            model_history_ignore;
+      logic                            model_ignore;
+      logic                            model_base_q;
+      logic         [   LINKSEQ_W-1:0] model_last_seq_q;
+      logic                            model_crc_pending_q;
+      logic                            model_loss_pending_q;
+      logic                            model_taken;
+      logic                            model_good;
+      logic                            model_flush;
+      logic                            model_pop;
+      logic                            model_push;
+      logic                            model_mark_loss;
+      logic                            model_mark_crc;
+      model_entry_t                    model_head;
 
-      assign model_taken = model_port_valid_q && peer_en[p] && !jump_window;
+      // Ignore a frame on the port up to 4 + D cycles after a jump cycle, D as on the port
+      always_comb begin
+        for (int i = 0; i < JUMP_HISTORY; i++) begin
+          model_ignore_reach[i] = (i + 2 <= IGNORE_CYCLES + 32'(model_port_delay_q));
+        end
+      end
+
+      assign model_history_ignore = (jump_history_q & model_ignore_reach) != '0;
+      assign model_ignore = jump_mark || model_history_ignore;
+      assign model_arrival = arrival_time(model_port_time_q, model_port_delay_q);
+
+      assign model_taken = model_port_valid_q && peer_en[p] && !model_ignore;
       assign model_good = model_taken && (model_port_frame_q[7:0] == crc8(
           model_port_frame_q[FRAME_W-1:8]
       ));
@@ -188,6 +256,10 @@ module eqr_link_sva
           || (model_port_frame_q[15:12] != model_last_seq_q + 1'b1));
       assign model_mark_crc = model_crc_pending_q;
       assign model_head = model_entry_q[model_read_q];
+      assign model_crc_error[p] = model_taken && !model_good;
+      assign model_lost[p] = (model_good && model_base_q)
+          ? model_port_frame_q[15:12] - model_last_seq_q - 1'b1 : '0;
+      assign model_overflow[p] = model_good && !model_push;
 
       // Follow frames from the port into the reference queue
       always_ff @(posedge clk or negedge rst_n) begin
@@ -197,6 +269,7 @@ module eqr_link_sva
           model_port_valid_q   <= 1'b0;
           model_port_frame_q   <= '0;
           model_port_time_q    <= '0;
+          model_port_delay_q   <= '0;
           model_base_q         <= 1'b0;
           model_last_seq_q     <= '0;
           model_crc_pending_q  <= 1'b0;
@@ -205,6 +278,7 @@ module eqr_link_sva
           model_port_valid_q <= rx_valid[p] && peer_en[p];
           model_port_frame_q <= rx_data[p];
           model_port_time_q  <= ts;
+          model_port_delay_q <= delay[p];
 
           if (model_flush) begin
             model_base_q         <= 1'b0;
@@ -226,7 +300,7 @@ module eqr_link_sva
                 payload: model_port_frame_q[11:9],
                 loss: model_mark_loss,
                 crc_mark: model_mark_crc,
-                arrival: model_port_time_q
+                arrival: model_arrival
             };
           end
           if (model_flush) begin
@@ -238,6 +312,16 @@ module eqr_link_sva
           end
         end
       end
+
+      // A good frame into an empty queue is at the head two cycles after the port
+      frame_fixed_latency :
+      assert property (@(posedge clk) disable iff (!checking_q)
+        frame_good && peer_en[p] ##1 peer_en[p] && !model_ignore && (rxq_count[p] == '0)
+          |=> head[p].valid && (head[p].seq == $past(
+          rx_data[p][FRAME_W-1:FRAME_W-LINKSEQ_W], 2
+      )) && (head[p].arrival == arrival_time(
+          $past(ts, 2), $past(delay[p], 2)
+      )));
 
       head_valid_as_occupancy :
       assert property (@(posedge clk) disable iff (!checking_q)
@@ -266,7 +350,7 @@ module eqr_link_sva
           into_empty_time_q <= '0;
         end else begin
           into_empty_q <= model_push && (model_flush || (model_count_q == COUNT_W'(model_pop)));
-          into_empty_time_q <= model_port_time_q;
+          into_empty_time_q <= model_arrival;
         end
       end
 
@@ -281,6 +365,8 @@ module eqr_link_sva
       logic                           port_valid;
       logic         [    FRAME_W-1:0] port_frame;
       logic         [       TS_W-1:0] port_time;
+      peer_delay_t                    port_delay;
+      logic                           port_ignore;
       logic                           base_valid;
       logic         [  LINKSEQ_W-1:0] last_seq;
       logic                           crc_pending;
@@ -292,7 +378,9 @@ module eqr_link_sva
       assign queue_read = eqr_link.gen_rx.gen_port[p].read_ptr_q;
       assign port_valid = eqr_link.gen_rx.gen_port[p].in_valid_q;
       assign port_frame = eqr_link.gen_rx.gen_port[p].in_frame_q;
-      assign port_time = eqr_link.gen_rx.gen_port[p].in_arrival_q;
+      assign port_time = eqr_link.gen_rx.port_ts_q;
+      assign port_delay = eqr_link.gen_rx.gen_port[p].in_delay_q;
+      assign port_ignore = eqr_link.gen_rx.gen_port[p].in_ignore_q;
       assign base_valid = eqr_link.gen_rx.gen_port[p].base_valid_q;
       assign last_seq = eqr_link.gen_rx.gen_port[p].last_seq_q;
       assign crc_pending = eqr_link.gen_rx.gen_port[p].crc_pending_q;
@@ -326,7 +414,12 @@ module eqr_link_sva
       helper_port :
       assert property (@(posedge clk) disable iff (!checking_q)
         (port_valid == model_port_valid_q) && (!model_port_valid_q
-          || ((port_frame == model_port_frame_q) && (port_time == model_port_time_q))));
+          || ((port_frame == model_port_frame_q) && (port_delay == model_port_delay_q)))
+          && (port_time == model_port_time_q));
+
+      helper_port_ignore :
+      assert property (@(posedge clk) disable iff (!checking_q)
+        !model_port_valid_q || tb_jump || (port_ignore == (release_jump || model_history_ignore)));
 
       helper_base :
       assert property (@(posedge clk) disable iff (!checking_q)
@@ -356,6 +449,10 @@ module eqr_link_sva
       frame_in_jump_window :
       cover property (@(posedge clk) disable iff (!checking_q)
         model_port_valid_q && peer_en[p] && jump_window);
+
+      frame_ignored_for_delay :
+      cover property (@(posedge clk) disable iff (!checking_q)
+        model_port_valid_q && peer_en[p] && model_ignore && !jump_window);
     end
   end
 
@@ -366,6 +463,7 @@ bind eqr_link eqr_link_sva u_link_sva (
     .rst_n    (rst_n),
     .ts       (ts_i),
     .peer_en  (host_link_peer_en_i),
+    .delay    (host_link_peer_delay_i),
     .tb_jump  (acq_link_tb_jump_i),
     .send     (seq_link_send_i),
     .head     (link_seq_head_o),
