@@ -214,6 +214,34 @@ MEASURE before its LATE, ORDER and field checks are known, because each of
 those aborts and the abort empties the queue in the same cycle, so only the
 16 valid bits and the output register wait for the abort decision.
 
+Result link
+-----------
+
+Each receive port of ``eqr_link`` has two stages. The port register holds the
+frame, its valid bit, the port's delay and a flag that says whether the jump
+rule ignores the frame. In the next cycle the frame is checked for CRC and
+sequence and written into the port's 8-entry queue, a register array with
+read and write pointers and an occupancy count. The head is read from the
+array without a register, so a frame is visible to WAIT 2 cycles after it was
+on the port.
+
+The ports share one register of the port cycle's timestamp. The check stage
+subtracts the registered delay from it in a 49-bit subtraction whose borrow
+selects an arrival time of 0. The result feeds only the queue's write data,
+so the push, count and error logic do not wait for the carry chain.
+
+The ignored cycles after a jump are counted by one counter that every port
+shares (``jump_age_q``). It holds the distance from the last jump cycle to
+the port cycle of the frame being checked. The jump reaches the link 2 cycles
+after its jump cycle, together with the emptying. It ignores the frame checked
+in that cycle, which was on the port in the cycle after the jump, and loads 2
+for the next one. The counter saturates at 11 (4 + 7). Its reset value 0 makes
+the last release cycle a jump cycle, and a jump that arrives in the first
+cycle after reset does not load it, because its jump cycle came before the
+release. Each port compares the counter with 4 + D, with D its delay in the
+port cycle, and registers the result with the frame, so the check stage sees
+a single flag.
+
 Memories
 --------
 

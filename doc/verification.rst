@@ -217,12 +217,16 @@ times out or stays undecided is a failure.
      - Result
    * - ``link_rxq``
      - receive queue order, no loss or duplicate, marks after CRC and overflow
-       drops, a good frame at the head 2 cycles after the port. SVA
-       counterparts in ``eqr_link_sva``: ``head_valid_as_occupancy``,
-       ``frame_at_head_in_arrival_order``, ``drop_marks_next_frame``,
-       ``visible_two_cycles_after_port``, ``jump_window_takes_nothing`` and
-       the invariants ``helper_count``, ``helper_pointers``, ``helper_port``,
-       ``helper_base``, ``helper_watch`` and ``helper_ignore``
+       drops, a good frame at the head 2 cycles after the port, arrival times
+       less the port delay, and error counts with the frames ignored up to
+       4 + D cycles after a jump or the reset release, under any delay in
+       every cycle. SVA counterparts in ``eqr_link_sva``:
+       ``head_valid_as_occupancy``, ``frame_at_head_in_arrival_order``,
+       ``drop_marks_next_frame``, ``visible_two_cycles_after_port``,
+       ``errors_as_reference``, ``jump_window_takes_nothing`` and the
+       invariants ``helper_count``, ``helper_pointers``, ``helper_port``,
+       ``helper_base``, ``helper_ignore``, ``helper_port_ignore`` and
+       ``helper_watch``
      - smtbmc yices, k-induction
      - unbounded, passes
    * - ``seq_results``
