@@ -441,6 +441,20 @@ includes the SRAM macros.
      - -0.705
      - 6.733
      - -0.256
+   * - ``link`` (``eqr_link``)
+     - 15,240
+     - none
+     - 306,572
+     - 3.039
+     - 0.066
+     - 5.649
+     - -0.086
+
+The link row was measured with the port delays and the arrival subtraction
+(``make synth SYN_VARIANT=link EQR_TOP=eqr_link``). Its 500 worst setup paths
+all start at ``acq_link_tb_jump_i`` with its 5 ns input delay and end in the
+error increments or the queue entries, so every register-to-register path has
+more than 4.880 ns of slack at the slow corner.
 
 The sequencer row was measured after the trigger queue rework. Its cells and
 area come from the synthesis step of ``make pnr PNR_UNITS=eqr_sequencer``,
