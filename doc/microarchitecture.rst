@@ -238,9 +238,10 @@ in that cycle, which was on the port in the cycle after the jump, and loads 2
 for the next one. The counter saturates at 11 (4 + 7). Its reset value 0 makes
 the last release cycle a jump cycle, and a jump that arrives in the first
 cycle after reset does not load it, because its jump cycle came before the
-release. Each port compares the counter with 4 + D, with D its delay in the
-port cycle, and registers the result with the frame, so the check stage sees
-a single flag.
+release. The frame on a port is one cycle further from the jump than the
+counter, so the port marks it when the counter is below 4 + D, with D its
+delay in the port cycle. The mark is registered with the frame, so the check
+stage sees a single flag.
 
 Memories
 --------
