@@ -214,6 +214,35 @@ MEASURE before its LATE, ORDER and field checks are known, because each of
 those aborts and the abort empties the queue in the same cycle, so only the
 16 valid bits and the output register wait for the abort decision.
 
+Result link
+-----------
+
+Each receive port of ``eqr_link`` has two stages. The port register holds the
+frame, its valid bit, the port's delay and a flag that says whether the jump
+rule ignores the frame. In the next cycle the frame is checked for CRC and
+sequence and written into the port's 8-entry queue, a register array with
+read and write pointers and an occupancy count. The head is read from the
+array without a register, so a frame is visible to WAIT 2 cycles after it was
+on the port.
+
+The ports share one register of the port cycle's timestamp. The check stage
+subtracts the registered delay from it in a 49-bit subtraction whose borrow
+selects an arrival time of 0. The result feeds only the queue's write data,
+so the push, count and error logic do not wait for the carry chain.
+
+The ignored cycles after a jump are counted by one counter that every port
+shares (``jump_age_q``). It holds the distance from the last jump cycle to
+the port cycle of the frame being checked. The jump reaches the link 2 cycles
+after its jump cycle, together with the emptying. It ignores the frame checked
+in that cycle, which was on the port in the cycle after the jump, and loads 2
+for the next one. The counter saturates at 11 (4 + 7). Its reset value 0 makes
+the last release cycle a jump cycle, and a jump that arrives in the first
+cycle after reset does not load it, because its jump cycle came before the
+release. The frame on a port is one cycle further from the jump than the
+counter, so the port marks it when the counter is below 4 + D, with D its
+delay in the port cycle. The mark is registered with the frame, so the check
+stage sees a single flag.
+
 Memories
 --------
 
@@ -458,6 +487,20 @@ includes the SRAM macros.
      - -0.705
      - 6.733
      - -0.256
+   * - ``link`` (``eqr_link``)
+     - 15,240
+     - none
+     - 306,572
+     - 3.039
+     - 0.066
+     - 5.649
+     - -0.086
+
+The link row was measured with the port delays and the arrival subtraction
+(``make synth SYN_VARIANT=link EQR_TOP=eqr_link``). Its 500 worst setup paths
+all start at ``acq_link_tb_jump_i`` with its 5 ns input delay and end in the
+error increments or the queue entries, so every register-to-register path has
+more than 4.880 ns of slack at the slow corner.
 
 The sequencer row was measured after the trigger queue rework. Its cells and
 area come from the synthesis step of ``make pnr PNR_UNITS=eqr_sequencer``,
