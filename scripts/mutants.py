@@ -80,7 +80,7 @@ UNIT_TESTS = {
     "sequencer": "tb:feedback",
     "host": "tb:registers",
     "stream": "tb:backpressure",
-    "link": "tb:link",
+    "link": "tb:link_exchange",
 }
 
 
@@ -439,6 +439,12 @@ def run_one(row, jobs_root):
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=900)
     except subprocess.TimeoutExpired:
         return "timeout"
+    log.close()
+
+    # A test name that the testbench does not know fails the run without testing anything
+    with open(os.path.join(work, "mutant.log")) as handle:
+        if "no scenario named" in handle.read():
+            return "unknown-test"
     return "killed" if result.returncode != 0 else "survived"
 
 
