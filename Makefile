@@ -14,39 +14,68 @@ BUILDS := 8_256_7 1_256_7 8_64_7 8_512_7 8_256_0
 # Build name to defines, for example 8_256_7
 defines = $$(echo $$b | awk -F_ '{printf "$(1)EQR_NUM_TONES=%s $(1)EQR_MAX_WINDOW=%s $(1)EQR_NUM_PEERS=%s", $$1, $$2, $$3}')
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants clean
+# Side-by-side jobs of lint, elab, the unit tests and the proofs
+JOBS ?= $(shell nproc)
+
+# Files that Verible does not check yet, because other changes to them are still open
+FORMAT_LATER := rtl/eqr_pkg.sv rtl/eqr_top.sv
+FORMAT_FILES := $(filter-out $(FORMAT_LATER),$(sort $(wildcard rtl/*.sv rtl/sva/*.sv)))
+
+.PHONY: all lint lint-format lint-verilator lint-slang test unit-test elab mutants clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+# Run every lint job side by side, each job's output kept together
+lint:
+	@echo "lint: format, Verilator and slang on $(words $(BUILDS)) builds, $(JOBS) jobs"
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget lint-format \
+	  $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-checkers-,$(BUILDS)) \
+	  $(addprefix lint-slang-,$(BUILDS))
+	@echo "lint: passed on $(words $(BUILDS)) builds"
+
+lint-format:
+	@command -v verible-verilog-format >/dev/null || { echo "lint: verible-verilog-format is missing"; exit 1; }
+	@test -n "$(FORMAT_FILES)" || { echo "lint: no SystemVerilog files found"; exit 1; }
+	@failed=0; \
+	for file in $(FORMAT_FILES); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "lint: $$file is not formatted"; failed=1; }; \
+	done; \
+	[ $$failed -eq 0 ] || exit 1
+	@echo "lint: $(words $(FORMAT_FILES)) files formatted, $(FORMAT_LATER) to be formatted later"
 
 lint-verilator:
-	@for b in $(BUILDS); do \
-	  echo "lint: verilator build $$b"; \
-	  verilator --lint-only -Wall --top-module eqr_top -f $(RTL_F) $(call defines,+define+) || exit 1; \
-	  echo "lint: verilator build $$b with bound checkers, whose ports take whole structs"; \
-	  verilator --lint-only -Wall -Wno-UNUSEDSIGNAL --top-module eqr_top -f $(RTL_F) -f $(SVA_F) \
-	    $(call defines,+define+) || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $(addprefix lint-verilator-,$(BUILDS)) \
+	  $(addprefix lint-checkers-,$(BUILDS))
 	@echo "lint: verilator passed on $(words $(BUILDS)) builds"
 
 lint-slang:
-	@for b in $(BUILDS); do \
-	  echo "lint: slang build $$b"; \
-	  slang -q --top eqr_top -f $(RTL_F) -f $(SVA_F) $(call defines,-D) || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $(addprefix lint-slang-,$(BUILDS))
 	@echo "lint: slang passed on $(words $(BUILDS)) builds"
+
+lint-verilator-%:
+	@b=$*; echo "lint: verilator build $$b"; \
+	  verilator --lint-only -Wall --top-module eqr_top -f $(RTL_F) $(call defines,+define+)
+
+lint-checkers-%:
+	@b=$*; echo "lint: verilator build $$b with bound checkers, whose ports take whole structs"; \
+	  verilator --lint-only -Wall -Wno-UNUSEDSIGNAL --top-module eqr_top -f $(RTL_F) -f $(SVA_F) \
+	    $(call defines,+define+)
+
+lint-slang-%:
+	@b=$*; echo "lint: slang build $$b"; \
+	  slang -q --top eqr_top -f $(RTL_F) -f $(SVA_F) $(call defines,-D)
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	@for b in $(BUILDS); do \
-	  echo "elab: yosys build $$b"; \
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $(addprefix elab-,$(BUILDS))
+	@echo "elab: passed on $(words $(BUILDS)) builds"
+
+elab-%:
+	@b=$*; echo "elab: yosys build $$b"; \
 	  DEFS=$(call defines,-D); \
 	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$b.log \
 	    -p "read_slang $$DEFS --top eqr_top $$(tr '\n' ' ' < $(RTL_F)); tcl syn/elab_check.tcl" \
-	    || { echo "elab: build $$b FAILED, see $(BUILD)/elab/$$b.log"; exit 1; }; \
-	done
-	@echo "elab: passed on $(words $(BUILDS)) builds"
+	    || { echo "elab: build $$b FAILED, see $(BUILD)/elab/$$b.log"; exit 1; }
 
 include dv/model/model.mk
 include dv/unit/nco/nco.mk
@@ -58,13 +87,16 @@ include formal/formal.mk
 include syn/synth.mk
 include dv/netlist/netlist.mk
 
-test: model-test nco-test integ-test seq-test tb-test tb-test-ends
+test: unit-test tb-test tb-test-ends
 
-# Mutants of the units whose tests run in CI
+unit-test:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget model-test nco-test integ-test seq-test
+
+# Mutants of the units whose tests run in CI, each copy built with two jobs
+MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+
 mutants:
-	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
-
-MUTANT_JOBS ?= 4
+	TB_JOBS=2 python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)
