@@ -56,10 +56,15 @@ TB_CFLAGS := -O2 -std=c11 -Wall -Isw -Idv/model -Idv/stim $(TB_DEFINES)
 
 TB_RTL := $(foreach list,$(wildcard $(TB_FILELISTS)),$(shell sed -e 's/\/\/.*//' -e '/^[[:space:]]*$$/d' $(list)))
 
+# Compile the model at -O1 when TB_QUICK is 1. A mutant copy runs one short scenario, where the
+# build takes far longer than the run, so this halves its time.
+TB_QUICK ?= 0
+TB_OPT := $(if $(filter 1,$(TB_QUICK)),-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1,-CFLAGS -O2)
+
 VERILATOR ?= verilator
 TB_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps --top-module eqr_tb --Mdir $(TB_DIR)/obj -o ../Veqr_tb --build-jobs $(TB_JOBS) \
-	$(TB_DEFINES) -CFLAGS -O2 -LDFLAGS -lm
+	$(TB_DEFINES) $(TB_OPT) -LDFLAGS -lm
 
 .PHONY: tb-build tb-test tb-test-ends
 
@@ -100,17 +105,59 @@ tb-test: $(TB_BIN)
 	  fi; \
 	fi
 
-# Build and run the ends in parallel, each line tagged with its build
+# Scenario names come from the stimulus tables. The rest job runs whatever the list misses.
+TB_SCENARIOS := $(shell sed -n 's/^[[:space:]]*{"\([a-z0-9_]*\)", *build_.*/\1/p' dv/stim/*.c)
+TB_END_DIR := build/tb/ends
+TB_END_NAMES := $(filter-out $(subst $(tb_comma), ,$(TB_END_EXCLUDE)),\
+	$(if $(TB_END_SCENARIOS),$(subst $(tb_comma), ,$(TB_END_SCENARIOS)),$(TB_SCENARIOS)))
+TB_END_RUNS := $(foreach end,$(TB_ENDS),$(addprefix $(TB_END_DIR)/$(end)/,$(addsuffix .status,\
+	$(TB_END_NAMES) $(if $(TB_END_SCENARIOS),,rest))))
+
+# Build the ends side by side, then run every scenario of every end as its own process
 tb-test-ends:
+	@test -n "$(TB_END_NAMES)" || { echo "tb-test-ends: no scenario names found in dv/stim"; exit 1; }
 	@echo "tb-test-ends: builds $(TB_ENDS)"
-	@$(MAKE) --no-print-directory -j$(words $(TB_ENDS)) $(addprefix tb-end-,$(TB_ENDS))
+	@rm -rf $(TB_END_DIR)
+	@$(MAKE) --no-print-directory -k -j$(words $(TB_ENDS)) -Otarget $(addprefix tb-end-build-,$(TB_ENDS))
+	@echo "tb-test-ends: $(words $(TB_END_RUNS)) runs, $(JOBS) jobs"
+	@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k -j$(JOBS) $(TB_END_RUNS) || true; \
+	  echo "tb-test-ends: simulation took $$(( $$(date +%s) - start )) s"
+	@failed=0; \
+	for run in $(TB_END_RUNS); do \
+	  name=$$(basename $$run .status); \
+	  status=$$(cat $$run 2>/dev/null || echo missing); \
+	  if [ "$$status" = 0 ]; then continue; fi; \
+	  case ",$(call tb_list,$(TB_KNOWN_FAILING))," in \
+	    *,$$name,*) echo "tb-test-ends: $$run failed as listed in the README's known issues"; continue;; \
+	  esac; \
+	  echo "tb-test-ends: $${run%.status} failed ($$status), see $${run%.status}.log"; failed=$$((failed + 1)); \
+	done; \
+	[ $$failed -eq 0 ] || { echo "tb-test-ends: $$failed runs failed"; exit 1; }
 	@echo "tb-test-ends: passed on $(words $(TB_ENDS)) builds"
 
-tb-end-%:
+tb-end-build-%:
 	@mkdir -p build/tb
-	@: > build/tb/end_$*.log
-	@{ $(MAKE) --no-print-directory tb-test NUM_TONES=$(word 1,$(subst _, ,$*)) \
-	    MAX_WINDOW=$(word 2,$(subst _, ,$*)) NUM_PEERS=$(word 3,$(subst _, ,$*)) \
-	    SCENARIO=$(TB_END_SCENARIOS) EXCLUDE=$(TB_END_EXCLUDE) > build/tb/end_$*.log 2>&1; echo $$? > build/tb/end_$*.status; } & \
-	  tail --pid=$$! -n +1 -f build/tb/end_$*.log | grep --line-buffered -E '^\[|passed|failed|Error|error' | sed -u 's/^/[$*] /'; \
-	  wait; exit $$(cat build/tb/end_$*.status)
+	@$(MAKE) --no-print-directory tb-build NUM_TONES=$(word 1,$(subst _, ,$*)) \
+	  MAX_WINDOW=$(word 2,$(subst _, ,$*)) NUM_PEERS=$(word 3,$(subst _, ,$*)) > build/tb/end_$*_build.log 2>&1 \
+	  || { tail -40 build/tb/end_$*_build.log; echo "tb-test-ends: build $* FAILED"; exit 1; }
+	@echo "tb-test-ends: build $* built"
+
+# Run one scenario of one end. The status file holds the exit code, and the rest job passes when
+# the name list already holds every scenario.
+$(TB_END_DIR)/%.status:
+	@mkdir -p $(dir $@)
+	@end=$(patsubst %/,%,$(dir $*)); name=$(notdir $*); \
+	  binary=build/tb/$$(echo $$end | awk -F_ '{printf "t%s_w%s_p%s", $$1, $$2, $$3}')/Veqr_tb; \
+	  if [ $$name = rest ]; then \
+	    select="+exclude=$(call tb_list,$(TB_SCENARIOS))"; \
+	  else \
+	    select="+scenario=$$name"; \
+	  fi; \
+	  start=$$(date +%s); \
+	  $$binary +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED) $$select \
+	    > $(basename $@).log 2>&1; \
+	  status=$$?; \
+	  if [ $$name = rest ] && grep -q '^no scenario named' $(basename $@).log; then status=0; fi; \
+	  echo $$status > $@; \
+	  echo "tb-test-ends: [$$end] $$name $$( [ $$status = 0 ] && echo passed || echo FAILED) in $$(( $$(date +%s) - start )) s"

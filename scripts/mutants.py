@@ -425,6 +425,8 @@ def run_one(row, jobs_root):
         return "gone"
     test = row["test"]
     size = ["NUM_TONES=" + MUTANT_BUILD[0], "MAX_WINDOW=" + MUTANT_BUILD[1], "NUM_PEERS=" + MUTANT_BUILD[2]]
+    # Build the testbench at -O1, which halves the build of a one-scenario run
+    size.append("TB_QUICK=1")
     if test.startswith("tb:"):
         build = ["make", "-C", work, "tb-build"] + size
         command = ["make", "-C", work, "tb-test", "SCENARIO=" + test[3:]] + size
