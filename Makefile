@@ -87,7 +87,9 @@ include formal/formal.mk
 include syn/synth.mk
 include dv/netlist/netlist.mk
 
-test: unit-test tb-test tb-test-ends
+# The default build's suite runs once, with coverage and assertions on, and make coverage reads
+# its data. Another build runs its suite in one process.
+test: unit-test $(if $(filter 8_256_7,$(NUM_TONES)_$(MAX_WINDOW)_$(NUM_PEERS)),tb-suite,tb-test) tb-test-ends
 
 unit-test:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget model-test nco-test integ-test seq-test

@@ -108,10 +108,14 @@ tb-test: $(TB_BIN)
 # Scenario names come from the stimulus tables. The rest job runs whatever the list misses.
 TB_SCENARIOS := $(shell sed -n 's/^[[:space:]]*{"\([a-z0-9_]*\)", *build_.*/\1/p' dv/stim/*.c)
 TB_END_DIR := build/tb/ends
-TB_END_NAMES := $(filter-out $(subst $(tb_comma), ,$(TB_END_EXCLUDE)),\
-	$(if $(TB_END_SCENARIOS),$(subst $(tb_comma), ,$(TB_END_SCENARIOS)),$(TB_SCENARIOS)))
-TB_END_RUNS := $(foreach end,$(TB_ENDS),$(addprefix $(TB_END_DIR)/$(end)/,$(addsuffix .status,\
-	$(TB_END_NAMES) $(if $(TB_END_SCENARIOS),,rest))))
+
+# Start the longest scenarios first, so that none of them runs alone at the end
+TB_FIRST := accuracy_low accuracy_mid accuracy_high fault_mix
+tb_first = $(filter $(TB_FIRST),$(1)) $(filter-out $(TB_FIRST),$(1))
+TB_END_NAMES := $(call tb_first,$(filter-out $(subst $(tb_comma), ,$(TB_END_EXCLUDE)),\
+	$(if $(TB_END_SCENARIOS),$(subst $(tb_comma), ,$(TB_END_SCENARIOS)),$(TB_SCENARIOS))))
+TB_END_RUNS := $(foreach name,$(TB_END_NAMES) $(if $(TB_END_SCENARIOS),,rest),\
+	$(foreach end,$(TB_ENDS),$(TB_END_DIR)/$(end)/$(name).status))
 
 # Build the ends side by side, then run every scenario of every end as its own process
 tb-test-ends:

@@ -2,9 +2,9 @@
 
 COV_DIR := build/coverage
 COV_BIN := $(COV_DIR)/Veqr_tb
-COV_RUN := $(COV_DIR)/run
-COV_JOBS ?= 8
+COV_JOBS ?= $(JOBS)
 COV_SEED ?= $(TB_SEED)
+COV_RUN := $(COV_DIR)/run_seed$(COV_SEED)
 COV_BUILD := $(NUM_TONES)_$(MAX_WINDOW)_$(NUM_PEERS)
 
 # Line counters stop Verilator from splitting the sequencer's decode blocks, so it reports a
@@ -17,7 +17,7 @@ comma := ,
 space := $(subst ,, )
 COV_NAMES := $(subst $(space),$(comma),$(strip $(COV_SCENARIOS)))
 
-.PHONY: coverage coverage-build coverage-report
+.PHONY: coverage coverage-build coverage-report tb-suite
 
 coverage-build: $(COV_BIN)
 
@@ -29,9 +29,9 @@ $(COV_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_SV) $(TB_LIB)
 	  > $(COV_DIR)/build.log 2>&1 || { tail -40 $(COV_DIR)/build.log; exit 1; }
 	@echo "coverage: testbench built"
 
-# Run one scenario, keeping its own data file. The binary is an order-only prerequisite because
-# the coverage target builds it once before the parallel runs start.
-$(COV_RUN)/%.dat: | $(COV_BIN)
+# Run one scenario, keeping its own data file. A new binary runs the scenario again, so the data
+# always comes from the current design and testbench.
+$(COV_RUN)/%.dat: $(COV_BIN)
 	@mkdir -p $(COV_RUN)
 	@rm -f $@
 	@echo "coverage: running $*"
@@ -45,7 +45,7 @@ $(COV_RUN)/%.dat: | $(COV_BIN)
 	@mv $@.part $@
 
 # Run the scenarios that the name list does not know, if any
-$(COV_RUN)/rest.dat: | $(COV_BIN)
+$(COV_RUN)/rest.dat: $(COV_BIN)
 	@mkdir -p $(COV_RUN)
 	@rm -f $@
 	@$(COV_BIN) +verilator+rand+reset+2 +verilator+seed+$(COV_SEED) +seed=$(COV_SEED) \
@@ -60,10 +60,24 @@ $(COV_RUN)/rest.dat: | $(COV_BIN)
 	  mv $@.part $@; \
 	fi
 
-COV_DATA := $(addprefix $(COV_RUN)/,$(addsuffix .dat,$(COV_SCENARIOS) rest))
+COV_DATA := $(addprefix $(COV_RUN)/,$(addsuffix .dat,$(call tb_first,$(COV_SCENARIOS)) rest))
+
+# Run the default build's suite, one process per scenario, with coverage and assertions on. The
+# test target passes or fails on the results, and the coverage target reads the same data.
+# Scenarios keep going past a failure so that every result is reported.
+tb-suite:
+	@test "$(COV_BUILD)" = "8_256_7" || { echo "tb-suite: runs on the default build only, not $(COV_BUILD)"; exit 1; }
+	@test -n "$(COV_SCENARIOS)" || { echo "tb-suite: no scenario names found in dv/stim"; exit 1; }
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COV_BIN)
+	@echo "tb-suite: $(words $(COV_SCENARIOS)) scenarios on build $(COV_BUILD), seed $(COV_SEED), $(COV_JOBS) jobs"
+	@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(COV_JOBS) $(COV_DATA); \
+	  echo "tb-suite: simulation took $$(( $$(date +%s) - start )) s"
+	@python3 dv/coverage/report.py --runs-only --runs $(COV_RUN) --scenarios $(COV_SCENARIOS) \
+	  --known-failing $(TB_KNOWN_FAILING)
 
 coverage-report:
-	@files=$$(find $(COV_RUN) -name '*.dat' -size +0 | sort); \
+	@files=$$(for file in $(COV_DATA); do [ -s $$file ] && echo $$file; done); \
 	  test -n "$$files" || { echo "coverage: no coverage data in $(COV_RUN)"; exit 1; }; \
 	  echo "coverage: merging $$(echo $$files | wc -w) data files"; \
 	  verilator_coverage --write $(COV_DIR)/coverage.dat $$files
@@ -71,14 +85,10 @@ coverage-report:
 	  --exclusions dv/coverage/exclusions.txt --runs $(COV_RUN) --scenarios $(COV_SCENARIOS) --known-failing $(TB_KNOWN_FAILING) --limit 90 \
 	  --detail $(COV_DIR)/uncovered.txt
 
-# Keep going past a failed scenario so that the report lists every one that gave no data
+# Take the suite's data when it is current, and run the suite first when it is not. A failed
+# scenario still fails the report.
 coverage:
-	@test "$(COV_BUILD)" = "8_256_7" || { echo "coverage: runs on the default build only, not $(COV_BUILD)"; exit 1; }
-	@test -n "$(COV_SCENARIOS)" || { echo "coverage: no scenario names found in dv/stim"; exit 1; }
-	@rm -rf $(COV_RUN) $(COV_DIR)/coverage.dat
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COV_BIN)
-	@echo "coverage: $(words $(COV_SCENARIOS)) scenarios on build $(COV_BUILD), seed $(COV_SEED), $(COV_JOBS) jobs"
-	@start=$$(date +%s); \
-	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(COV_JOBS) $(COV_DATA); \
-	  echo "coverage: simulation took $$(( $$(date +%s) - start )) s"
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) tb-suite || \
+	  echo "coverage: the suite failed, the report lists the failed scenarios"
+	@rm -f $(COV_DIR)/coverage.dat
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report

@@ -132,16 +132,30 @@ def check_runs(runs, scenarios, known_failing):
 
 def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover point coverage of the RTL")
-    parser.add_argument("--data", required=True)
-    parser.add_argument("--filelist", required=True)
-    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--data")
+    parser.add_argument("--filelist")
+    parser.add_argument("--exclusions")
     parser.add_argument("--runs")
     parser.add_argument("--scenarios", nargs="*", default=[])
     parser.add_argument("--known-failing", nargs="*", default=[])
     parser.add_argument("--limit", type=float, default=90.0)
     parser.add_argument("--detail", help="file for the uncovered lines and branches")
+    parser.add_argument("--runs-only", action="store_true", help="check the scenario runs and stop")
     args = parser.parse_args()
     errors = []
+
+    # Check only the scenario results, for the test suite
+    if args.runs_only:
+        if not args.runs or not args.scenarios:
+            parser.error("--runs-only needs --runs and --scenarios")
+        errors = check_runs(args.runs, args.scenarios, args.known_failing)
+        for error in errors:
+            print(f"tb-suite: {error}")
+        print(f"tb-suite: {'FAIL' if errors else 'PASS'}, {len(args.scenarios)} scenarios and the rest, "
+              f"{len(errors)} failed or missing")
+        return 1 if errors else 0
+    if not (args.data and args.filelist and args.exclusions):
+        parser.error("--data, --filelist and --exclusions are needed for the coverage report")
 
     # Read the inputs
     if args.runs:
