@@ -46,16 +46,18 @@ scenario. Each scenario prints its largest deviation from the ideal result.
 Mutants
 -------
 
-The table ``dv/mutants/mutants.tsv`` lists 30 one-line faults. These are
+The table ``dv/mutants/mutants.tsv`` lists 38 one-line faults. These are
 deliberate test bugs: each is applied only to a copy of the repository and
-never to the product. The lines were drawn once with ``shuf`` by
+never to the product. The first 30 lines were drawn once with ``shuf`` by
 ``scripts/mutants.py draw``, 15 in control logic and 15 in the arithmetic
-datapath, and each fault was taken from a fixed list of operators. Each row
-names the test that must catch it. ``scripts/mutants.py run`` applies each
-selected row to a copy, rebuilds the testbench at a reduced size and runs that
-test. Only a failure of the test, or the testbench's cycle watchdog, counts as
-a kill. A build error or a wall-clock time-out does not. Rows marked ``yes`` in
-the ``ci`` column run in CI.
+datapath, and each fault was taken from a fixed list of operators. Eight rows
+were added later so that every unit holds at least two, four of them in control
+logic. Each row names the test that must catch it. ``scripts/mutants.py run``
+applies each selected row to a copy, rebuilds the testbench at a reduced size
+and runs that test. Only a failure of the test, or the testbench's cycle
+watchdog, counts as a kill. A build error, a wall-clock time-out or a scenario
+name that the testbench does not know does not. Rows marked ``yes`` in the
+``ci`` column run in CI.
 
 Top-level scenarios
 -------------------
@@ -177,11 +179,16 @@ on record order, counters or program outcome.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench with Verilator line, branch
-and user coverage into ``build/coverage/``, runs every top-level scenario of
-the default build as a separate process, eight at a time, and merges the data
-with ``verilator_coverage``. ``dv/coverage/report.py`` then reports the lines
-and branches of each RTL file in ``rtl/eqr.f`` and in total. The testbench and
+The default build's suite runs once, with coverage and assertions on. ``make
+tb-suite`` (part of ``make test``) builds the top-level testbench with
+Verilator line, branch and user coverage into ``build/coverage/`` and runs
+every top-level scenario as a separate process, ``JOBS`` at a time, keeping
+each scenario's log, exit status and coverage data. It fails when a scenario
+fails or leaves no data. ``make coverage`` reads the data of that run, and runs
+the suite first only when the data is missing or older than the testbench
+binary. It merges the data with ``verilator_coverage``, and
+``dv/coverage/report.py`` then reports the lines and branches of each RTL file
+in ``rtl/eqr.f`` and in total. The testbench and
 the bound checkers under ``rtl/sva/`` are not counted. A line or branch is
 counted once over all instances of its module, and a line is covered only when
 every block that Verilator places on it has run.
@@ -344,5 +351,165 @@ M07 and M08 were also run against the abort and timebase scenarios
 ``measure_at_jump``, ``jump_while_halted``, ``aborted_end_forgotten``,
 ``jump_passed_head`` and ``timebase_abort_pc`` for M08), and both survived.
 
+The link and the stream held no row, so ``scripts/mutants.py refill --count
+38`` drew eight more from the RTL as it stood: two control rows each in the
+link and the stream, and four data rows in the units with the fewest rows (two
+in the discriminator, one each in the integrator and the demodulator). The
+table was committed before any of them ran. Each was run against its test at
+NUM_TONES 2, MAX_WINDOW 64 and NUM_PEERS 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Test
+     - Outcome
+   * - M33
+     - ``eqr_link.sv``, CRC-pending flag set by a flush
+     - ``tb:link_exchange``
+     - killed (link checker assertion)
+   * - M34
+     - ``eqr_stream.sv``, source grant when both sources wait
+     - ``tb:backpressure``
+     - survived
+   * - M35
+     - ``eqr_link.sv``, frame loss counted before the base frame
+     - ``tb:link_exchange``
+     - killed (loss counter read)
+   * - M36
+     - ``eqr_stream_capture.sv``, capture drop strobe
+     - ``tb:backpressure``
+     - killed (stream checker assertion)
+   * - M37
+     - ``eqr_disc_lane.sv``, guard margin test
+     - ``tb:eight_tones``
+     - killed (records and triggers)
+   * - M38
+     - ``eqr_integ_lane.sv``, early state bit
+     - ``tb:eight_tones``
+     - killed (records and triggers)
+   * - M39
+     - ``eqr_demod_tone.sv``, sign of lane 0 in the carried sum
+     - ``tb:eight_tones``
+     - survived
+   * - M40
+     - ``eqr_disc_lane.sv``, rounding constant of the boundary bias
+     - ``integ-test``
+     - survived ``tb:eight_tones``, ``disc_edges``, ``disc_saturation`` and
+       ``accuracy_mid``, killed by ``integ-test`` (states of points on a
+       boundary)
+
+M34 gives the capture packet the stream when a record and a capture packet
+both wait at a packet boundary, where the interface specification gives the
+record priority. It survived every scenario of the suite at the mutant build
+size, because the scoreboard checks records and capture beats in two separate
+queues and never their order on the stream. It needs a scenario that has a
+record and a capture packet wait together and checks which leaves first.
+
+M39 changes the sign of lane 0 in the sum carried to the next window cycle.
+The carried lanes are those at and above a window's first lane when that lane
+is not 0, so lane 0 is never carried and its mask bit is always clear. The
+fault is therefore believed equivalent, but the proof needs the front's mask
+logic together with the mixer, and the equivalence mode of
+``scripts/mutants.py`` proves one module with free inputs. It has not been
+proved.
+
 Rows marked ``yes`` in the ``ci`` column are the killed rows, and ``make
 mutants`` runs them in CI.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages, fails when a tool is missing, and then runs
+``make lint test elab``, ``make coverage``, ``make formal`` and ``make
+mutants`` in that order. Each target runs its own jobs side by side, ``JOBS``
+at a time (the number of cores unless you set it), and the output of each job
+is kept together or in its own log, so that a failure names the build,
+scenario or proof. A job that cannot
+run fails its target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Jobs
+   * - ``make lint``
+     - The Verible format check (``verible-verilog-format --verify``) of every
+       file in ``rtl/`` and ``rtl/sva/``, and Verilator ``-Wall`` without and
+       with the bound checkers and slang on each of the five builds. The check
+       lists ``rtl/eqr_pkg.sv`` and ``rtl/eqr_top.sv`` as to be formatted
+       later, and skips them until then.
+   * - ``make test``
+     - The model test and the NCO, integrator and sequencer unit tests side by
+       side, then ``make tb-suite`` (the default build's suite with coverage
+       and assertions on, one process per scenario), then ``make
+       tb-test-ends`` (the four range-end testbenches built side by side, then
+       one process per scenario and build)
+   * - ``make elab``
+     - Yosys on each of the five builds
+   * - ``make coverage``
+     - The report from the data of ``make tb-suite``, with nothing built or
+       run again
+   * - ``make formal``
+     - Each proof of ``formal/`` with its own 360 s limit
+   * - ``make mutants``
+     - Half of ``JOBS`` mutant copies at a time, each built with two jobs and
+       compiled at ``-O1`` (``TB_QUICK=1``)
+
+``make tb-test`` still runs the whole suite in one process, or one scenario
+with ``SCENARIO``, for use at your desk. The longest scenarios
+(``accuracy_low``, ``accuracy_mid``, ``accuracy_high`` and ``fault_mix``) start
+first in both parallel runs.
+
+A mutant copy runs one short scenario at NUM_TONES 2, so its build takes far
+longer than its run. At ``-O1`` the Verilated model took 101 s of compiler CPU
+time against 228 s at ``-O2``, and ``eight_tones`` ran in 3.7 s against 4.1 s.
+At ``-O0`` the build took 70 s of CPU time, but the same scenario ran for
+33 s.
+
+Stage times
+^^^^^^^^^^^
+
+Before these changes a full run of ``.ci/run`` on a clean clone took 63
+minutes on an 8-core machine, 37 of them in ``make lint test elab`` and 17 in
+``make mutants``. The stages below were timed one at a time on an 8-core
+machine that was shared with two layout runs and other builds (load average
+between 15 and 28), with fewer jobs than the default. Wall times are therefore
+several times longer than on an idle machine, and the CPU time (user and
+system) is given beside them. The whole of ``.ci/run`` was not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Make target and jobs
+     - Wall time
+     - CPU time
+   * - Lint, five builds
+     - ``make lint JOBS=4``
+     - 153 s
+     - 131 s
+   * - Elaboration, five builds
+     - ``make elab JOBS=4``
+     - 131 s
+     - 101 s
+   * - Model and unit tests, built from clean
+     - ``make unit-test JOBS=4``
+     - 655 s
+     - 473 s
+   * - Proofs
+     - ``make formal FORMAL_JOBS=3``
+     - 487 s
+     - 127 s
+   * - Two mutant copies, M33 (``tb:link_exchange``) at ``-O1`` and M40
+       (``integ-test``)
+     - ``scripts/mutants.py run --ids M33,M40 --jobs 2`` with ``TB_JOBS=2``
+     - 214 s and 403 s
+     - 328 s
+
+In the proof run, ``stream_records_reach`` and ``stream_records_results`` hit
+the 360 s limit and failed, as a time-out must. Run alone on the same machine
+they passed in 445 s and 652 s of wall time, with 63 s and 97 s of CPU time.
+The limit was left at 360 s, which is several times the CPU time of every
+proof.
