@@ -498,6 +498,20 @@ system) is given beside them. The whole of ``.ci/run`` was not run.
      - ``make unit-test JOBS=4``
      - 655 s
      - 473 s
+   * - Default build's testbench with coverage, built from clean
+     - ``make tb-suite TB_JOBS=2``
+     - about 72 min
+     - not recorded
+   * - Default build's suite, 97 scenarios and the rest job, every one
+       passed
+     - ``make tb-suite COV_JOBS=4``
+     - 499 s
+     - 837 s
+   * - Coverage report from that run: 99.9% of lines, 98.9% of branches, 18
+       of 18 cover points
+     - ``make coverage``
+     - 4 s
+     - 3 s
    * - Proofs
      - ``make formal FORMAL_JOBS=3``
      - 487 s
@@ -513,3 +527,12 @@ the 360 s limit and failed, as a time-out must. Run alone on the same machine
 they passed in 445 s and 652 s of wall time, with 63 s and 97 s of CPU time.
 The limit was left at 360 s, which is several times the CPU time of every
 proof.
+
+The testbench build is the longest single job. Verilator splits the model into
+as many compile groups as build jobs, so with two jobs each group took over 15
+minutes of compiler time, while CI builds with one group per core. In the
+suite, ``fault_mix`` took 252 s of CPU time and ran alone for the second half
+of the run, and the three accuracy runs took about 90 s each. The range-end
+suite and a full ``make mutants`` were not run. ``make tb-test-ends`` was run
+on one small build with two scenarios and a name that does not exist, which it
+reported as a failure.
