@@ -529,10 +529,10 @@ The limit was left at 360 s, which is several times the CPU time of every
 proof.
 
 The testbench build is the longest single job. Verilator splits the model into
-as many compile groups as build jobs, so with two jobs each group took over 15
-minutes of compiler time, while CI builds with one group per core. In the
-suite, ``fault_mix`` took 252 s of CPU time and ran alone for the second half
-of the run, and the three accuracy runs took about 90 s each. The range-end
+as many compile groups as build jobs, so with two jobs the largest groups took
+13 to 17 minutes of compiler time each, while CI builds with one group per
+core. In the
+suite, ``fault_mix`` took 252 s of CPU time and set the length of the run, and the three accuracy runs took about 90 s each. The range-end
 suite and a full ``make mutants`` were not run. ``make tb-test-ends`` was run
 on one small build with two scenarios and a name that does not exist, which it
 reported as a failure.
