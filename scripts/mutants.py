@@ -80,7 +80,7 @@ UNIT_TESTS = {
     "sequencer": "tb:feedback",
     "host": "tb:registers",
     "stream": "tb:backpressure",
-    "link": "tb:link",
+    "link": "tb:link_exchange",
 }
 
 
@@ -425,6 +425,8 @@ def run_one(row, jobs_root, limit=900):
         return "gone"
     test = row["test"]
     size = ["NUM_TONES=" + MUTANT_BUILD[0], "MAX_WINDOW=" + MUTANT_BUILD[1], "NUM_PEERS=" + MUTANT_BUILD[2]]
+    # Build the testbench at -O1, which halves the build of a one-scenario run
+    size.append("TB_QUICK=1")
     if test.startswith("tb:"):
         build = ["make", "-C", work, "tb-build"] + size
         command = ["make", "-C", work, "tb-test", "SCENARIO=" + test[3:]] + size
@@ -443,6 +445,12 @@ def run_one(row, jobs_root, limit=900):
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=limit)
     except subprocess.TimeoutExpired:
         return "timeout"
+    log.close()
+
+    # A test name that the testbench does not know fails the run without testing anything
+    with open(os.path.join(work, "mutant.log")) as handle:
+        if "no scenario named" in handle.read():
+            return "unknown-test"
     return "killed" if result.returncode != 0 else "survived"
 
 
