@@ -18,7 +18,7 @@ defines = $$(echo $$b | awk -F_ '{printf "$(1)EQR_NUM_TONES=%s $(1)EQR_MAX_WINDO
 JOBS ?= $(shell nproc)
 
 # Files that Verible does not check yet, because other changes to them are still open
-FORMAT_LATER := rtl/eqr_pkg.sv rtl/eqr_top.sv
+FORMAT_LATER := rtl/eqr_pkg.sv
 FORMAT_FILES := $(filter-out $(FORMAT_LATER),$(sort $(wildcard rtl/*.sv rtl/sva/*.sv)))
 
 .PHONY: all lint lint-format lint-verilator lint-slang test unit-test elab mutants clean

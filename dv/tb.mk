@@ -10,8 +10,7 @@ EXCLUDE ?=
 
 # Scenarios that fail for a reason given in the README's known issues. A whole-suite run leaves
 # them out, then runs them and prints their result without failing.
-TB_KNOWN_FAILING ?= link_delay_jump_max link_delay_jump_zero link_delay_jump_skew link_delay_earliest \
-	link_delay_aborted_send link_delay_write
+TB_KNOWN_FAILING ?= window_flush_jump_stall
 
 tb_comma := ,
 tb_space := $(subst ,, )
