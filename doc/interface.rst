@@ -413,6 +413,41 @@ within a table bin, and the third needs rounding errors that align over all
 four lanes and every window cycle, so measured deviations are well below the
 bound.
 
+Proposed slope format
+^^^^^^^^^^^^^^^^^^^^^
+
+This change is proposed for review. Neither the RTL nor the reference model
+implements it yet, and the formats above stay in force until both do. It
+narrows the first-order correction of the NCO, one of the two largest parts of
+the NCO with the tables, and keeps T, the 20-bit output and every format after
+the NCO:
+
+.. code-block:: text
+
+   G[a] = round(2^12 * k * sin(theta[a]) * pi / 4)   0 <= G[a] <= 3217
+   dt   = rnd(d, 10)                                 -2048 .. 2048
+   s1   = T[a]       + rnd(G[255 - a] * dt, 10)
+   c1   = T[255 - a] - rnd(G[a] * dt, 10)
+
+The slope product becomes 13 x 13 bits (seven Booth digits and 14-bit rows)
+instead of 17 x 15 bits (eight digits and 18-bit rows), and a table entry
+34 bits instead of 38. Per component and at 2^-21, the NCO rounding term
+becomes half an LSB each for T and the rounding of the product,
+0.5 x 2048 / 1024 = 1.00 LSB for G and 3217 x 0.5 / 1024 = 1.57 LSB for dt,
+3.57 LSB in all, plus half an LSB at 2^-19:
+
+.. code-block:: text
+
+   per component   3.57 x 2^-21 + 0.5 x 2^-19 = 2.66e-6
+   output          4 x 4 x 8192 x 2.66e-6     = 0.35 LSB   (0.22 now)
+   total           0.22 + 0.35 + 0.71 + 0.13  = 1.41 LSB before the output rounding
+   with rounding   1.41 + 0.5                 = 1.91 LSB, within 2 LSB
+
+The margin to the 2 LSB target falls from 0.23 to 0.09 LSB. The added error of
+the sine and cosine is at most 2.1 x 2^-21 of full scale, about -120 dB, so
+the 80 dB spur target is unaffected. The change needs the table generator,
+the NCO unit test model and the C reference model to follow before the RTL.
+
 Early decision
 ^^^^^^^^^^^^^^
 
