@@ -8,7 +8,10 @@ rtl/eqr_acq_window.sv
 rtl/eqr_acq_front.sv
 rtl/eqr_booth_encoder.sv
 rtl/eqr_booth_rows.sv
+rtl/eqr_booth_product.sv
 rtl/eqr_nco_table.sv
+rtl/eqr_nco_slope.sv
+rtl/eqr_nco_quadrant.sv
 rtl/eqr_nco.sv
 rtl/eqr_demod_tone.sv
 rtl/eqr_demod.sv

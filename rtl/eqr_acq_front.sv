@@ -302,6 +302,79 @@ module eqr_acq_front
     end
   end
 
+  // Add I' and Q' of each lane for the three-product mix of every tone.
+  // Each candidate below is one adder tree of the registered products, in parallel with the
+  // rounding sums, so the stage keeps one carry chain per path. The products are split at the
+  // rounding point, and the carries of their low halves make each candidate equal to the sum of
+  // the rounded components. A clipped component enters as its limit.
+  typedef logic signed [CS_PAIR_W-1:0] pair_t;
+
+  localparam int LOW_SUM_W = ROUND_SHIFT + 2;
+  localparam logic [LOW_SUM_W-1:0] LOW_HALF = LOW_SUM_W'(1 << (ROUND_SHIFT - 1));
+  localparam pair_t PAIR_MAX = pair_t'(CS_MAX);
+  localparam pair_t PAIR_MIN = pair_t'(CS_MIN);
+
+  function automatic pair_t high_half(input logic signed [CORR_PROD_W-1:0] product);
+    return pair_t'(product >>> ROUND_SHIFT);
+  endfunction
+
+  function automatic pair_t low_carry(input logic [ROUND_SHIFT-1:0] first,
+                                      input logic [ROUND_SHIFT-1:0] second);
+    logic [LOW_SUM_W-1:0] low_sum;
+    logic [LOW_SUM_W-1:0] carry;
+    low_sum = LOW_SUM_W'(first) + LOW_SUM_W'(second) + LOW_HALF;
+    carry = low_sum >> ROUND_SHIFT;
+    return pair_t'(carry);
+  endfunction
+
+  logic [LANES-1:0][CS_PAIR_W-1:0] corr_pair;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      pair_t i_carry;
+      pair_t q_carry;
+      pair_t both;
+      pair_t i_plus_max;
+      pair_t i_plus_min;
+      pair_t q_plus_max;
+      pair_t q_plus_min;
+      logic  i_high;
+      logic  i_low;
+      logic  q_high;
+      logic  q_low;
+
+      // Sum each candidate from the product halves. Each sum starts with its own term, so that no
+      // two trees share a partial sum that synthesis would resolve on its own.
+      i_carry = low_carry(corr_ii_s3[lane][ROUND_SHIFT-1:0], corr_iq_s3[lane][ROUND_SHIFT-1:0]);
+      q_carry = low_carry(corr_qi_s3[lane][ROUND_SHIFT-1:0], corr_qq_s3[lane][ROUND_SHIFT-1:0]);
+      both = i_carry + q_carry + high_half(corr_ii_s3[lane]) + high_half(corr_iq_s3[lane]) +
+          high_half(corr_qi_s3[lane]) + high_half(corr_qq_s3[lane]);
+      i_plus_max = PAIR_MAX + i_carry + high_half(corr_ii_s3[lane]) + high_half(corr_iq_s3[lane]);
+      i_plus_min = PAIR_MIN + i_carry + high_half(corr_ii_s3[lane]) + high_half(corr_iq_s3[lane]);
+      q_plus_max = PAIR_MAX + q_carry + high_half(corr_qi_s3[lane]) + high_half(corr_qq_s3[lane]);
+      q_plus_min = PAIR_MIN + q_carry + high_half(corr_qi_s3[lane]) + high_half(corr_qq_s3[lane]);
+
+      // Pick by the clip of each component
+      i_high = corr_i_round[lane] > CS_MAX;
+      i_low = corr_i_round[lane] < CS_MIN;
+      q_high = corr_q_round[lane] > CS_MAX;
+      q_low = corr_q_round[lane] < CS_MIN;
+      if ((i_high || i_low) && (q_high || q_low)) begin
+        corr_pair[lane] = (i_high ? PAIR_MAX : PAIR_MIN) + (q_high ? PAIR_MAX : PAIR_MIN);
+      end else if (i_high) begin
+        corr_pair[lane] = q_plus_max;
+      end else if (i_low) begin
+        corr_pair[lane] = q_plus_min;
+      end else if (q_high) begin
+        corr_pair[lane] = i_plus_max;
+      end else if (q_low) begin
+        corr_pair[lane] = i_plus_min;
+      end else begin
+        corr_pair[lane] = both;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_s4 <= '0;
@@ -335,11 +408,12 @@ module eqr_acq_front
         for (int lane = 0; lane < LANES; lane++) begin
           acq_demod_lanes_s4_o[tone].sample_i[lane] <= saturate(corr_i_round[lane]);
           acq_demod_lanes_s4_o[tone].sample_q[lane] <= saturate(corr_q_round[lane]);
+          acq_demod_lanes_s4_o[tone].sample_pair[lane] <= corr_pair[lane];
         end
       end
     end
 
-    for (genvar kind = 0; kind < MIX_KINDS; kind++) begin : g_kind
+    for (genvar kind = 0; kind < MIX_PRODUCTS; kind++) begin : g_kind
       for (genvar group = 0; group < PROD_LOAD_GROUPS; group++) begin : g_group
         (* keep *)
         always_ff @(posedge clk or negedge rst_n) begin

@@ -45,22 +45,22 @@ module eqr_demod
     end
   end
 
-  // Replicate the lane masks per tone and product kind
-  // One copy per kind drove close to 300 mask gates of the eight tones. The keep attribute stops
+  // Replicate the lane masks per tone and sum term
+  // One copy per term drove close to 300 mask gates of the eight tones. The keep attribute stops
   // synthesis from merging the copies.
-  logic [NUM_TONES-1:0][MIX_KINDS-1:0][LANES-1:0] demod_lo_mask_s5;
-  logic [NUM_TONES-1:0][MIX_KINDS-1:0][LANES-1:0] demod_hi_mask_s5;
+  logic [NUM_TONES-1:0][MIX_TERMS-1:0][LANES-1:0] demod_lo_mask_s5;
+  logic [NUM_TONES-1:0][MIX_TERMS-1:0][LANES-1:0] demod_hi_mask_s5;
 
   for (genvar tone = 0; tone < NUM_TONES; tone++) begin : g_mask
-    for (genvar kind = 0; kind < MIX_KINDS; kind++) begin : g_kind
+    for (genvar term = 0; term < MIX_TERMS; term++) begin : g_term
       (* keep *)
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          demod_lo_mask_s5[tone][kind] <= '0;
-          demod_hi_mask_s5[tone][kind] <= '0;
+          demod_lo_mask_s5[tone][term] <= '0;
+          demod_hi_mask_s5[tone][term] <= '0;
         end else begin
-          demod_lo_mask_s5[tone][kind] <= acq_demod_ctrl_s4_i.lo_mask;
-          demod_hi_mask_s5[tone][kind] <= acq_demod_ctrl_s4_i.hi_mask;
+          demod_lo_mask_s5[tone][term] <= acq_demod_ctrl_s4_i.lo_mask;
+          demod_hi_mask_s5[tone][term] <= acq_demod_ctrl_s4_i.hi_mask;
         end
       end
     end

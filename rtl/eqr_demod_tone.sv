@@ -13,31 +13,34 @@ module eqr_demod_tone
     input cs_lanes_t             acq_tone_lanes_s4_i,
     input prod_load_t            acq_tone_load_s4_i,
 
-    // Shared control, with one copy of each lane mask per product kind
-    input logic [MIX_KINDS-1:0][LANES-1:0] demod_tone_lo_mask_s5_i,
-    input logic [MIX_KINDS-1:0][LANES-1:0] demod_tone_hi_mask_s5_i,
+    // Shared control, with one copy of each lane mask per term of the two sums.
+    // The high group never holds lane 0, so that bit of the high masks is left unused.
+    input logic [MIX_TERMS-1:0][LANES-1:0] demod_tone_lo_mask_s5_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [MIX_TERMS-1:0][LANES-1:0] demod_tone_hi_mask_s5_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                            demod_tone_valid_s5_i,
     input logic                            demod_tone_carry_load_s5_i,
 
     output cplx_d_t tone_demod_data_s6_o
 );
 
-  // Sum exactly. The eight products of a window cycle are each below 2^35 in magnitude, so their
-  // sum with the rounding constant fits two bits above one product.
+  // Sum exactly. Each mixed sample is below 2^36 in magnitude, so the sum of a window cycle with
+  // the rounding constant fits two bits above one product. The partial sums of the three
+  // products may wrap, which is harmless because only whole sums are used.
   localparam int SUM_W = MIX_W + 2;
 
-  localparam int NCO_DIGITS = NCO_W / 2;
+  localparam int PROD_PAIR_COS = 0;
+  localparam int PROD_I_SUM = 1;
+  localparam int PROD_Q_DIFF = 2;
 
-  localparam int KIND_I_COS = 0;
-  localparam int KIND_Q_SIN = 1;
-  localparam int KIND_Q_COS = 2;
-  localparam int KIND_I_SIN = 3;
+  localparam int TERM_RE_PAIR = 0;
+  localparam int TERM_RE_Q = 1;
+  localparam int TERM_IM_PAIR = 2;
+  localparam int TERM_IM_I = 3;
 
   typedef logic signed [MIX_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-
-  typedef booth_digit_t [NCO_DIGITS-1:0] nco_digits_t;
-  typedef logic [NCO_DIGITS-1:0][CS_W:0] nco_rows_t;
 
   localparam sum_t SUM_ZERO = '0;
   localparam sum_t SUM_HALF = SUM_W'(1 << (D_SHIFT - 1));
@@ -48,27 +51,12 @@ module eqr_demod_tone
     sum_t im;
   } cplx_sum_t;
 
-  // Lane products
+  // Lane products, (I + Q) cos, I (cos + sin) and Q (cos - sin)
   typedef struct packed {
-    prod_t i_cos;
-    prod_t q_sin;
-    prod_t q_cos;
-    prod_t i_sin;
+    prod_t pair_cos;
+    prod_t i_sum;
+    prod_t q_diff;
   } lane_prod_t;
-
-  // Place the Booth rows of one product and sum them in one adder tree.
-  // A negative row is inverted and its plus one is added at the row position.
-  function automatic prod_t product(input nco_rows_t rows, input nco_digits_t digits);
-    prod_t result;
-    result = '0;
-    for (int digit = 0; digit < NCO_DIGITS; digit++) begin
-      result[2*digit] = digits[digit].negative;
-    end
-    for (int digit = 0; digit < NCO_DIGITS; digit++) begin
-      result = result + (MIX_W'($signed(rows[digit])) <<< (2 * digit));
-    end
-    return result;
-  endfunction
 
   // Pass a product to the sum tree when its lane belongs to the group
   function automatic sum_t masked(input logic select, input prod_t value);
@@ -76,101 +64,54 @@ module eqr_demod_tone
   endfunction
 
   // Compute the phase
-  // The products of each sample read their own copy of the NCO outputs and their own encoders, so
-  // every digit net feeds the rows of one product. One shared copy drove about 100 loads per bit.
-  localparam int COPY_I = 0;
-  localparam int COPY_Q = 1;
+  logic [LANES-1:0][NCO_W-1:0] nco_demod_cos_s4;
+  logic [LANES-1:0][NCO_PAIR_W-1:0] nco_demod_sum_s4;
+  logic [LANES-1:0][NCO_PAIR_W-1:0] nco_demod_diff_s4;
 
-  logic [MIX_NCO_COPIES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_cos_s4;
-  logic [MIX_NCO_COPIES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_sin_s4;
-
-  eqr_nco #(
-      .COPIES(MIX_NCO_COPIES)
-  ) u_nco (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg_nco_i         (cfg_nco_i),
-      .acq_nco_ts_s1_i   (acq_tone_ts_s1_i),
-      .nco_demod_cos_s4_o(nco_demod_cos_s4),
-      .nco_demod_sin_s4_o(nco_demod_sin_s4)
+  eqr_nco u_nco (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_nco_i          (cfg_nco_i),
+      .acq_nco_ts_s1_i    (acq_tone_ts_s1_i),
+      .nco_demod_cos_s4_o (nco_demod_cos_s4),
+      .nco_demod_sum_s4_o (nco_demod_sum_s4),
+      .nco_demod_diff_s4_o(nco_demod_diff_s4)
   );
 
-  // Encode every NCO copy
-  nco_digits_t [MIX_NCO_COPIES-1:0][LANES-1:0] cos_digits;
-  nco_digits_t [MIX_NCO_COPIES-1:0][LANES-1:0] sin_digits;
-
-  for (genvar copy = 0; copy < MIX_NCO_COPIES; copy++) begin : g_copy
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      eqr_booth_encoder #(
-          .WIDTH(NCO_W)
-      ) u_cos_encoder (
-          .value_i (nco_demod_cos_s4[copy][lane]),
-          .digits_o(cos_digits[copy][lane])
-      );
-
-      eqr_booth_encoder #(
-          .WIDTH(NCO_W)
-      ) u_sin_encoder (
-          .value_i (nco_demod_sin_s4[copy][lane]),
-          .digits_o(sin_digits[copy][lane])
-      );
-    end
-  end
-
-  // Form the rows of each lane product
-  nco_rows_t [LANES-1:0] i_cos_rows;
-  nco_rows_t [LANES-1:0] q_sin_rows;
-  nco_rows_t [LANES-1:0] q_cos_rows;
-  nco_rows_t [LANES-1:0] i_sin_rows;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_rows
-    eqr_booth_rows #(
-        .OPERAND_W(CS_W),
-        .DIGITS   (NCO_DIGITS)
-    ) u_i_cos (
-        .operand_i(acq_tone_lanes_s4_i.sample_i[lane]),
-        .digits_i (cos_digits[COPY_I][lane]),
-        .rows_o   (i_cos_rows[lane])
-    );
-
-    eqr_booth_rows #(
-        .OPERAND_W(CS_W),
-        .DIGITS   (NCO_DIGITS)
-    ) u_q_sin (
-        .operand_i(acq_tone_lanes_s4_i.sample_q[lane]),
-        .digits_i (sin_digits[COPY_Q][lane]),
-        .rows_o   (q_sin_rows[lane])
-    );
-
-    eqr_booth_rows #(
-        .OPERAND_W(CS_W),
-        .DIGITS   (NCO_DIGITS)
-    ) u_q_cos (
-        .operand_i(acq_tone_lanes_s4_i.sample_q[lane]),
-        .digits_i (cos_digits[COPY_Q][lane]),
-        .rows_o   (q_cos_rows[lane])
-    );
-
-    eqr_booth_rows #(
-        .OPERAND_W(CS_W),
-        .DIGITS   (NCO_DIGITS)
-    ) u_i_sin (
-        .operand_i(acq_tone_lanes_s4_i.sample_i[lane]),
-        .digits_i (sin_digits[COPY_I][lane]),
-        .rows_o   (i_sin_rows[lane])
-    );
-  end
-
   // Multiply each lane by its phase
+  // Each NCO value and each sample form feeds the rows of one product only.
   lane_prod_t [LANES-1:0] lane_prod;
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_prod[lane].i_cos = product(i_cos_rows[lane], cos_digits[COPY_I][lane]);
-      lane_prod[lane].q_sin = product(q_sin_rows[lane], sin_digits[COPY_Q][lane]);
-      lane_prod[lane].q_cos = product(q_cos_rows[lane], cos_digits[COPY_Q][lane]);
-      lane_prod[lane].i_sin = product(i_sin_rows[lane], sin_digits[COPY_I][lane]);
-    end
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_product
+    eqr_booth_product #(
+        .OPERAND_W   (CS_PAIR_W),
+        .MULTIPLIER_W(NCO_W),
+        .PRODUCT_W   (MIX_W)
+    ) u_pair_cos (
+        .operand_i   (acq_tone_lanes_s4_i.sample_pair[lane]),
+        .multiplier_i(nco_demod_cos_s4[lane]),
+        .product_o   (lane_prod[lane].pair_cos)
+    );
+
+    eqr_booth_product #(
+        .OPERAND_W   (CS_W),
+        .MULTIPLIER_W(NCO_PAIR_W),
+        .PRODUCT_W   (MIX_W)
+    ) u_i_sum (
+        .operand_i   (acq_tone_lanes_s4_i.sample_i[lane]),
+        .multiplier_i(nco_demod_sum_s4[lane]),
+        .product_o   (lane_prod[lane].i_sum)
+    );
+
+    eqr_booth_product #(
+        .OPERAND_W   (CS_W),
+        .MULTIPLIER_W(NCO_PAIR_W),
+        .PRODUCT_W   (MIX_W)
+    ) u_q_diff (
+        .operand_i   (acq_tone_lanes_s4_i.sample_q[lane]),
+        .multiplier_i(nco_demod_diff_s4[lane]),
+        .product_o   (lane_prod[lane].q_diff)
+    );
   end
 
   // Load only cycles with window lanes to save power
@@ -183,54 +124,51 @@ module eqr_demod_tone
       demod_prod_s5 <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (acq_tone_load_s4_i[KIND_I_COS][lane/PROD_LOAD_LANES]) begin
-          demod_prod_s5[lane].i_cos <= lane_prod[lane].i_cos;
+        if (acq_tone_load_s4_i[PROD_PAIR_COS][lane/PROD_LOAD_LANES]) begin
+          demod_prod_s5[lane].pair_cos <= lane_prod[lane].pair_cos;
         end
-        if (acq_tone_load_s4_i[KIND_Q_SIN][lane/PROD_LOAD_LANES]) begin
-          demod_prod_s5[lane].q_sin <= lane_prod[lane].q_sin;
+        if (acq_tone_load_s4_i[PROD_I_SUM][lane/PROD_LOAD_LANES]) begin
+          demod_prod_s5[lane].i_sum <= lane_prod[lane].i_sum;
         end
-        if (acq_tone_load_s4_i[KIND_Q_COS][lane/PROD_LOAD_LANES]) begin
-          demod_prod_s5[lane].q_cos <= lane_prod[lane].q_cos;
-        end
-        if (acq_tone_load_s4_i[KIND_I_SIN][lane/PROD_LOAD_LANES]) begin
-          demod_prod_s5[lane].i_sin <= lane_prod[lane].i_sin;
+        if (acq_tone_load_s4_i[PROD_Q_DIFF][lane/PROD_LOAD_LANES]) begin
+          demod_prod_s5[lane].q_diff <= lane_prod[lane].q_diff;
         end
       end
     end
   end
 
   // Mask the products first so that each sum stays one adder tree
-  sum_t [LANES-1:0] low_cos_re;
-  sum_t [LANES-1:0] low_sin_re;
-  sum_t [LANES-1:0] low_cos_im;
-  sum_t [LANES-1:0] low_sin_im;
-  sum_t [LANES-1:0] high_cos_re;
-  sum_t [LANES-1:0] high_sin_re;
-  sum_t [LANES-1:0] high_cos_im;
-  sum_t [LANES-1:0] high_sin_im;
+  sum_t [LANES-1:0] low_re_pair;
+  sum_t [LANES-1:0] low_re_q;
+  sum_t [LANES-1:0] low_im_pair;
+  sum_t [LANES-1:0] low_im_i;
+  sum_t [LANES-1:1] high_re_pair;
+  sum_t [LANES-1:1] high_re_q;
+  sum_t [LANES-1:1] high_im_pair;
+  sum_t [LANES-1:1] high_im_i;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      low_cos_re[lane] =
-          masked(demod_tone_lo_mask_s5_i[KIND_I_COS][lane], demod_prod_s5[lane].i_cos);
-      low_sin_re[lane] =
-          masked(demod_tone_lo_mask_s5_i[KIND_Q_SIN][lane], demod_prod_s5[lane].q_sin);
-      low_cos_im[lane] =
-          masked(demod_tone_lo_mask_s5_i[KIND_Q_COS][lane], demod_prod_s5[lane].q_cos);
-      low_sin_im[lane] =
-          masked(demod_tone_lo_mask_s5_i[KIND_I_SIN][lane], demod_prod_s5[lane].i_sin);
-      high_cos_re[lane] =
-          masked(demod_tone_hi_mask_s5_i[KIND_I_COS][lane], demod_prod_s5[lane].i_cos);
-      high_sin_re[lane] =
-          masked(demod_tone_hi_mask_s5_i[KIND_Q_SIN][lane], demod_prod_s5[lane].q_sin);
-      high_cos_im[lane] =
-          masked(demod_tone_hi_mask_s5_i[KIND_Q_COS][lane], demod_prod_s5[lane].q_cos);
-      high_sin_im[lane] =
-          masked(demod_tone_hi_mask_s5_i[KIND_I_SIN][lane], demod_prod_s5[lane].i_sin);
+      low_re_pair[lane] =
+          masked(demod_tone_lo_mask_s5_i[TERM_RE_PAIR][lane], demod_prod_s5[lane].pair_cos);
+      low_re_q[lane] = masked(demod_tone_lo_mask_s5_i[TERM_RE_Q][lane], demod_prod_s5[lane].q_diff);
+      low_im_pair[lane] =
+          masked(demod_tone_lo_mask_s5_i[TERM_IM_PAIR][lane], demod_prod_s5[lane].pair_cos);
+      low_im_i[lane] = masked(demod_tone_lo_mask_s5_i[TERM_IM_I][lane], demod_prod_s5[lane].i_sum);
+    end
+    for (int lane = 1; lane < LANES; lane++) begin
+      high_re_pair[lane] =
+          masked(demod_tone_hi_mask_s5_i[TERM_RE_PAIR][lane], demod_prod_s5[lane].pair_cos);
+      high_re_q[lane] =
+          masked(demod_tone_hi_mask_s5_i[TERM_RE_Q][lane], demod_prod_s5[lane].q_diff);
+      high_im_pair[lane] =
+          masked(demod_tone_hi_mask_s5_i[TERM_IM_PAIR][lane], demod_prod_s5[lane].pair_cos);
+      high_im_i[lane] = masked(demod_tone_hi_mask_s5_i[TERM_IM_I][lane], demod_prod_s5[lane].i_sum);
     end
   end
 
-  // Mix and sum, re = I cos + Q sin and im = Q cos - I sin, and add the rounding constant
+  // Mix and sum, re = (I + Q) cos - Q (cos - sin) = I cos + Q sin and
+  // im = (I + Q) cos - I (cos + sin) = Q cos - I sin, and add the rounding constant
   cplx_sum_t demod_carry_s6;
   sum_t low_re;
   sum_t low_im;
@@ -238,15 +176,15 @@ module eqr_demod_tone
   sum_t high_im;
 
   assign low_re = demod_carry_s6.re + SUM_HALF
-      + low_cos_re[0] + low_cos_re[1] + low_cos_re[2] + low_cos_re[3]
-      + low_sin_re[0] + low_sin_re[1] + low_sin_re[2] + low_sin_re[3];
+      + low_re_pair[0] + low_re_pair[1] + low_re_pair[2] + low_re_pair[3]
+      - low_re_q[0] - low_re_q[1] - low_re_q[2] - low_re_q[3];
   assign low_im = demod_carry_s6.im + SUM_HALF
-      + low_cos_im[0] + low_cos_im[1] + low_cos_im[2] + low_cos_im[3]
-      - low_sin_im[0] - low_sin_im[1] - low_sin_im[2] - low_sin_im[3];
-  assign high_re = high_cos_re[0] + high_cos_re[1] + high_cos_re[2] + high_cos_re[3]
-      + high_sin_re[0] + high_sin_re[1] + high_sin_re[2] + high_sin_re[3];
-  assign high_im = high_cos_im[0] + high_cos_im[1] + high_cos_im[2] + high_cos_im[3]
-      - high_sin_im[0] - high_sin_im[1] - high_sin_im[2] - high_sin_im[3];
+      + low_im_pair[0] + low_im_pair[1] + low_im_pair[2] + low_im_pair[3]
+      - low_im_i[0] - low_im_i[1] - low_im_i[2] - low_im_i[3];
+  assign high_re = high_re_pair[1] + high_re_pair[2] + high_re_pair[3]
+      - high_re_q[1] - high_re_q[2] - high_re_q[3];
+  assign high_im = high_im_pair[1] + high_im_pair[2] + high_im_pair[3]
+      - high_im_i[1] - high_im_i[2] - high_im_i[3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,9 +2,7 @@
 
 module eqr_nco
   import eqr_pkg::*;
-#(
-    parameter int COPIES = 1
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -15,9 +13,10 @@ module eqr_nco
     input logic [TS_W-1:0] acq_nco_ts_s1_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Identical copies of the outputs, one per group of loads
-    output logic [COPIES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_cos_s4_o,
-    output logic [COPIES-1:0][LANES-1:0][NCO_W-1:0] nco_demod_sin_s4_o
+    // Cosine, cosine plus sine and cosine minus sine of each lane
+    output logic [LANES-1:0][     NCO_W-1:0] nco_demod_cos_s4_o,
+    output logic [LANES-1:0][NCO_PAIR_W-1:0] nco_demod_sum_s4_o,
+    output logic [LANES-1:0][NCO_PAIR_W-1:0] nco_demod_diff_s4_o
 );
 
   // The pipeline is five registers deep and its output must line up with stage 4,
@@ -31,36 +30,16 @@ module eqr_nco
   localparam int ADDR_W = 8;
   localparam int OFFSET_W = PHASE_W - 2 - ADDR_W;
   localparam int DT_SHIFT = 8;
-  localparam int SLOPE_SHIFT = 16;
-  localparam int FINAL_SHIFT = NCO_TABLE_W - NCO_W;
-  localparam int TOTAL_SHIFT = SLOPE_SHIFT + FINAL_SHIFT;
-  localparam int SLOPE_PROD_W = NCO_SLOPE_W + NCO_DT_W + 1;
-  localparam int SUM_W = NCO_TABLE_W + SLOPE_SHIFT + 1;
-  localparam int ROUNDED_W = NCO_W + 1;
 
   localparam logic signed [OFFSET_W:0] DT_HALF = (OFFSET_W + 1)'(1 << (DT_SHIFT - 1));
-  localparam logic signed [SUM_W-1:0] SLOPE_HALF = SUM_W'(1 << (SLOPE_SHIFT - 1));
-  localparam logic signed [SUM_W-1:0] FINAL_HALF = SUM_W'(1 << (TOTAL_SHIFT - 1));
-  localparam logic [NCO_W-1:0] PEAK = NCO_W'((1 << (NCO_W - 1)) - 1);
-  localparam logic signed [NCO_W:0] PEAK_ROUNDED = (NCO_W + 1)'(PEAK);
 
   typedef logic [PHASE_W-1:0] phase_t;
   typedef logic [NCO_W-1:0] nco_t;
   typedef logic [NCO_TABLE_W-1:0] sine_t;
   typedef logic [NCO_SLOPE_W-1:0] slope_t;
   typedef logic signed [NCO_DT_W-1:0] dt_t;
-  typedef logic signed [ROUNDED_W-1:0] rounded_t;
-
-  // Limit to 2^19 - 1
-  function automatic nco_t limit(input rounded_t value);
-    nco_t result;
-    if (value > PEAK_ROUNDED) begin
-      result = PEAK;
-    end else begin
-      result = value[NCO_W-1:0];
-    end
-    return result;
-  endfunction
+  typedef logic signed [NCO_ROUNDED_W-1:0] rounded_t;
+  typedef logic signed [NCO_PAIR_W-1:0] pair_t;
 
   // Multiply F by T mod 2^30
   logic [TS_MOD_W-1:0] nco_prod_low_s0;
@@ -175,24 +154,15 @@ module eqr_nco
   rounded_t [LANES-1:0] cos_rounded;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_correction
-    logic signed [SLOPE_PROD_W-1:0] sin_product;
-    logic signed [SLOPE_PROD_W-1:0] cos_product;
-    logic signed [SUM_W-1:0] sin_sum;
-    logic signed [SUM_W-1:0] cos_sum;
-
-    assign sin_product = $signed({1'b0, nco_sin_slope_s2[lane]}) * nco_dt_s2[lane];
-    assign cos_product = $signed({1'b0, nco_cos_slope_s2[lane]}) * nco_dt_s2[lane];
-
-    // Both roundings are folded into one sum so that the stage keeps one carry chain. The form
-    // equals rnd(T + rnd(G dt, 16), 2), and the subtracted product rounds with 2^15 - 1 so that
-    // it still rounds half up.
-    assign sin_sum = {1'b0, nco_sin_base_s2[lane], SLOPE_SHIFT'(0)} + SUM_W'(sin_product)
-        + SLOPE_HALF + FINAL_HALF;
-    assign cos_sum = {1'b0, nco_cos_base_s2[lane], SLOPE_SHIFT'(0)} - SUM_W'(cos_product)
-        + SLOPE_HALF - SUM_W'(1) + FINAL_HALF;
-
-    assign sin_rounded[lane] = ROUNDED_W'(sin_sum >>> TOTAL_SHIFT);
-    assign cos_rounded[lane] = ROUNDED_W'(cos_sum >>> TOTAL_SHIFT);
+    eqr_nco_slope u_slope (
+        .sin_base_i   (nco_sin_base_s2[lane]),
+        .cos_base_i   (nco_cos_base_s2[lane]),
+        .sin_slope_i  (nco_sin_slope_s2[lane]),
+        .cos_slope_i  (nco_cos_slope_s2[lane]),
+        .dt_i         (nco_dt_s2[lane]),
+        .sin_rounded_o(sin_rounded[lane]),
+        .cos_rounded_o(cos_rounded[lane])
+    );
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -207,56 +177,31 @@ module eqr_nco
     end
   end
 
-  // Limit and map quadrant
-  nco_t [LANES-1:0] sin_value;
-  nco_t [LANES-1:0] cos_value;
+  // Limit, map the quadrant and form the pre-adds
+  nco_t  [LANES-1:0] cos_value;
+  pair_t [LANES-1:0] sum_value;
+  pair_t [LANES-1:0] diff_value;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_quadrant
-    nco_t sin_pos;
-    nco_t sin_neg;
-    nco_t cos_pos;
-    nco_t cos_neg;
-
-    assign sin_pos = limit(nco_sin_s3[lane]);
-    assign cos_pos = limit(nco_cos_s3[lane]);
-    assign sin_neg = -sin_pos;
-    assign cos_neg = -cos_pos;
-
-    always_comb begin
-      unique case (nco_quadrant_s3[lane])
-        2'd0: begin
-          sin_value[lane] = sin_pos;
-          cos_value[lane] = cos_pos;
-        end
-        2'd1: begin
-          sin_value[lane] = cos_pos;
-          cos_value[lane] = sin_neg;
-        end
-        2'd2: begin
-          sin_value[lane] = sin_neg;
-          cos_value[lane] = cos_neg;
-        end
-        2'd3: begin
-          sin_value[lane] = cos_neg;
-          cos_value[lane] = sin_pos;
-        end
-      endcase
-    end
+    eqr_nco_quadrant u_quadrant (
+        .quadrant_i   (nco_quadrant_s3[lane]),
+        .sin_rounded_i(nco_sin_s3[lane]),
+        .cos_rounded_i(nco_cos_s3[lane]),
+        .cos_o        (cos_value[lane]),
+        .sum_o        (sum_value[lane]),
+        .diff_o       (diff_value[lane])
+    );
   end
 
-  // Register each output copy.
-  // The keep attribute stops synthesis from merging the copies, which share out the fanout of
-  // every output bit.
-  for (genvar copy = 0; copy < COPIES; copy++) begin : g_output
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        nco_demod_sin_s4_o[copy] <= '0;
-        nco_demod_cos_s4_o[copy] <= '0;
-      end else begin
-        nco_demod_sin_s4_o[copy] <= sin_value;
-        nco_demod_cos_s4_o[copy] <= cos_value;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_demod_cos_s4_o  <= '0;
+      nco_demod_sum_s4_o  <= '0;
+      nco_demod_diff_s4_o <= '0;
+    end else begin
+      nco_demod_cos_s4_o  <= cos_value;
+      nco_demod_sum_s4_o  <= sum_value;
+      nco_demod_diff_s4_o <= diff_value;
     end
   end
 

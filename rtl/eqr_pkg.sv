@@ -43,9 +43,12 @@ package eqr_pkg;
   parameter int NCO_TABLE_W = 22;
   parameter int NCO_SLOPE_W = 16;
   parameter int NCO_DT_W = 15;
+  parameter int CS_PAIR_W = CS_W + 1;
+  parameter int NCO_PAIR_W = NCO_W + 1;
+  parameter int NCO_ROUNDED_W = NCO_W + 1;
   parameter int MIX_W = CS_W + NCO_W;
-  parameter int MIX_KINDS = 4;
-  parameter int MIX_NCO_COPIES = 2;
+  parameter int MIX_PRODUCTS = 3;
+  parameter int MIX_TERMS = 4;
   parameter int PROD_LOAD_LANES = 2;
   parameter int PROD_LOAD_GROUPS = LANES / PROD_LOAD_LANES;
   parameter int D_W = 20;
@@ -189,14 +192,15 @@ package eqr_pkg;
     win_tag_t         tag;
   } win_desc_t;
 
-  // Front to demodulator, one ADC cycle at stage 4
+  // Front to demodulator, one ADC cycle at stage 4, with I' + Q' of each lane
   typedef struct packed {
-    logic [LANES-1:0][CS_W-1:0] sample_i;
-    logic [LANES-1:0][CS_W-1:0] sample_q;
+    logic [LANES-1:0][CS_W-1:0]      sample_i;
+    logic [LANES-1:0][CS_W-1:0]      sample_q;
+    logic [LANES-1:0][CS_PAIR_W-1:0] sample_pair;
   } cs_lanes_t;
 
   // Front to demodulator, product load flags of one tone at stage 4
-  typedef logic [MIX_KINDS-1:0][PROD_LOAD_GROUPS-1:0] prod_load_t;
+  typedef logic [MIX_PRODUCTS-1:0][PROD_LOAD_GROUPS-1:0] prod_load_t;
 
   // Window cycle completed by the carry and the low lanes
   typedef struct packed {
@@ -237,8 +241,8 @@ package eqr_pkg;
   // Front to stream, capture tap of one ADC cycle at stage 4
   typedef struct packed {
     raw_sample_t [LANES-1:0] sample;
-    cap_group_t              lo;
-    cap_group_t              hi;
+    cap_group_t                      lo;
+    cap_group_t                      hi;
   } cap_tap_t;
 
   // Demodulator to integrator, one window cycle at stage 6
@@ -335,24 +339,24 @@ package eqr_pkg;
 
   // Per-tone discriminator calibration
   typedef struct packed {
-    logic [SHIFT_W-1:0]         shift;
-    logic signed [Z_W-1:0]      centre_i;
-    logic signed [Z_W-1:0]      centre_q;
-    logic signed [COEF_W-1:0]   rot_re;
-    logic signed [COEF_W-1:0]   rot_im;
-    logic signed [COEF_W-1:0]   a01;
-    logic signed [COEF_W-1:0]   b01;
-    logic signed [UV_W-1:0]     e01;
-    logic signed [COEF_W-1:0]   a02;
-    logic signed [COEF_W-1:0]   b02;
-    logic signed [UV_W-1:0]     e02;
-    logic signed [COEF_W-1:0]   a12;
-    logic signed [COEF_W-1:0]   b12;
-    logic signed [UV_W-1:0]     e12;
-    logic [MARGIN_W-1:0]        guard;
-    logic [MARGIN_W-1:0]        conf_lo;
-    logic [MARGIN_W-1:0]        conf_hi;
-    logic [RADIUS_W-1:0]        radius2;
+    logic [SHIFT_W-1:0]       shift;
+    logic signed [Z_W-1:0]    centre_i;
+    logic signed [Z_W-1:0]    centre_q;
+    logic signed [COEF_W-1:0] rot_re;
+    logic signed [COEF_W-1:0] rot_im;
+    logic signed [COEF_W-1:0] a01;
+    logic signed [COEF_W-1:0] b01;
+    logic signed [UV_W-1:0]   e01;
+    logic signed [COEF_W-1:0] a02;
+    logic signed [COEF_W-1:0] b02;
+    logic signed [UV_W-1:0]   e02;
+    logic signed [COEF_W-1:0] a12;
+    logic signed [COEF_W-1:0] b12;
+    logic signed [UV_W-1:0]   e12;
+    logic [MARGIN_W-1:0]      guard;
+    logic [MARGIN_W-1:0]      conf_lo;
+    logic [MARGIN_W-1:0]      conf_hi;
+    logic [RADIUS_W-1:0]      radius2;
   } cfg_disc_t;
 
   // Host access to a 64-bit table RAM

@@ -346,6 +346,18 @@ module eqr_acq_front_sva
     assert property (@(posedge clk) disable iff (!rst_n) load_copy_s4[tone] == {LOAD_BITS{lanes_active_s4}});
   end
 
+  // I' + Q' of every lane, sign-extended, for the three-product mix
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_pair
+    pair_is_sum :
+    assert property (@(posedge clk) disable iff (!rst_n) $signed(
+        lanes_s4.sample_pair[lane]
+    ) == CS_PAIR_W'($signed(
+        lanes_s4.sample_i[lane]
+    )) + CS_PAIR_W'($signed(
+        lanes_s4.sample_q[lane]
+    )));
+  end
+
   missing_samples_zero :
   assert property (@(posedge clk) disable iff (!checking_q) !adc_valid_s4 |-> (lanes_s4 == '0));
 

@@ -24,6 +24,22 @@ module eqr_demod_sva
     return $signed(value) >= -NCO_PEAK;
   endfunction
 
+  // cos + sin and cos - sin add up to twice cos, and their difference is twice a sine in range
+  localparam logic signed [NCO_PAIR_W:0] TWICE_PEAK = (NCO_PAIR_W + 1)'(2 * ((1 << (NCO_W - 1)) - 1));
+
+  function automatic logic nco_pairs_match(input logic [NCO_W-1:0] cos_value,
+                                           input logic [NCO_PAIR_W-1:0] sum_value,
+                                           input logic [NCO_PAIR_W-1:0] diff_value);
+    logic signed [NCO_PAIR_W:0] total;
+    logic signed [NCO_PAIR_W:0] twice_cos;
+    logic signed [NCO_PAIR_W:0] twice_sin;
+    total = (NCO_PAIR_W + 1)'($signed(sum_value)) + (NCO_PAIR_W + 1)'($signed(diff_value));
+    twice_cos = (NCO_PAIR_W + 1)'($signed({cos_value, 1'b0}));
+    twice_sin = (NCO_PAIR_W + 1)'($signed(sum_value)) - (NCO_PAIR_W + 1)'($signed(diff_value));
+    return total == twice_cos && !twice_sin[0] && twice_sin >= -TWICE_PEAK
+        && twice_sin <= TWICE_PEAK;
+  endfunction
+
   logic [LANES-1:0] lo_mask;
   logic [LANES-1:0] hi_mask;
 
@@ -97,8 +113,8 @@ module eqr_demod_sva
         eqr_demod.demod_tone_valid_s5[tone] == eqr_demod.demod_ctrl_s5.meta.valid
         && eqr_demod.demod_tone_active_s5[tone] == eqr_demod.demod_lanes_active_s5
         && eqr_demod.demod_tone_carry_valid_s6[tone] == demod_carry_valid_s6
-        && eqr_demod.demod_lo_mask_s5[tone] == {MIX_KINDS{eqr_demod.demod_ctrl_s5.lo_mask}}
-        && eqr_demod.demod_hi_mask_s5[tone] == {MIX_KINDS{eqr_demod.demod_ctrl_s5.hi_mask}});
+        && eqr_demod.demod_lo_mask_s5[tone] == {MIX_TERMS{eqr_demod.demod_ctrl_s5.lo_mask}}
+        && eqr_demod.demod_hi_mask_s5[tone] == {MIX_TERMS{eqr_demod.demod_ctrl_s5.hi_mask}});
 
       d_within_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -111,15 +127,18 @@ module eqr_demod_sva
           demod_integ_data_s6_o[tone]
       ));
 
-      for (genvar copy = 0; copy < MIX_NCO_COPIES; copy++) begin : g_copy
-        for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-          nco_within_peak :
-          assert property (@(posedge clk) disable iff (!rst_n) within_nco_peak(
-              eqr_demod.g_tone[tone].u_tone.nco_demod_cos_s4[copy][lane]
-          ) && within_nco_peak(
-              eqr_demod.g_tone[tone].u_tone.nco_demod_sin_s4[copy][lane]
-          ));
-        end
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+        nco_within_peak :
+        assert property (@(posedge clk) disable iff (!rst_n) within_nco_peak(
+            eqr_demod.g_tone[tone].u_tone.nco_demod_cos_s4[lane]
+        ));
+
+        nco_pairs_match_cos :
+        assert property (@(posedge clk) disable iff (!rst_n) nco_pairs_match(
+            eqr_demod.g_tone[tone].u_tone.nco_demod_cos_s4[lane],
+            eqr_demod.g_tone[tone].u_tone.nco_demod_sum_s4[lane],
+            eqr_demod.g_tone[tone].u_tone.nco_demod_diff_s4[lane]
+        ));
       end
     end else begin : g_idle
       idle_tone_zero :

@@ -2,7 +2,9 @@
 
 NCO_DIR := dv/unit/nco
 NCO_BUILD := $(BUILD)/nco
-NCO_SRC := rtl/eqr_pkg.sv rtl/eqr_nco_table.sv rtl/eqr_nco.sv $(NCO_DIR)/tb_nco.sv
+NCO_SRC := rtl/eqr_pkg.sv rtl/eqr_booth_encoder.sv rtl/eqr_booth_rows.sv rtl/eqr_nco_table.sv \
+  rtl/eqr_nco_slope.sv rtl/eqr_nco_quadrant.sv \
+  rtl/eqr_nco.sv $(NCO_DIR)/tb_nco.sv
 
 .PHONY: nco-build nco-test
 
