@@ -29,10 +29,11 @@ Pipeline
    * - 4
      - ``eqr_acq_front``, ``eqr_nco``
      - sum, round to 1/16 ADC LSB and saturate to 17 bits of the corrected
-       lanes; NCO limit and quadrant for the same cycle; kernel RAM address
+       lanes, and I' + Q' of each lane; NCO limit, quadrant and the sums
+       cos + sin and cos - sin for the same cycle; kernel RAM address
    * - 5
      - ``eqr_demod_tone``
-     - lane mix, four 17 x 20 products per lane and tone, registered
+     - lane mix, three products per lane and tone, registered
    * - 6
      - ``eqr_demod``, ``eqr_demod_tone``
      - exact masked sum with the carried lanes and one rounding to 20 bits,
@@ -63,31 +64,42 @@ Pipeline
 The NCO is five stages deep and computes its phase two cycles ahead from the
 stage-1 timestamp, so its output meets the corrected lanes in stage 4. Its
 stages are the split phase multiply, the phase sum per lane, the table look-up
-with the rounded bin offset, the slope product with both roundings folded into
-one sum, and the limit with the quadrant mapping. The
+with the rounded bin offset, the slope rows with the table value and both
+roundings in one adder tree, and the limit with the quadrant mapping. The
 front flags a window TIMEBASE when a jump falls within 8 cycles before it,
 which covers the lookahead.
 
 Each tone is one instance of ``eqr_demod_tone``, which contains the tone's NCO,
-the Booth encoders, the 16 lane products, the masked sums, the carried sum and
-the stage-6 output register. Nothing in it depends on the tone index, so every
+the 12 lane products, the masked sums, the carried sum and the stage-6 output
+register. Nothing in it depends on the tone index, so every
 tone has the same module body and synthesis can share it. ``eqr_demod`` holds
 what the tones share: the stage-5 control, the carried flags and the outputs.
 It also gives each tone its own registered copies of the lane masks (one per
-product kind) and of the output and carry enables, because shared copies would
-each reach several hundred loads in the eight-tone build.
+term of the two sums) and of the output and carry enables, because shared
+copies would each reach several hundred loads in the eight-tone build.
 
-The NCO keeps two identical copies of its output registers (``MIX_NCO_COPIES``).
-The products of the I sample read one copy and the products of the Q sample
-read the other, each through its own Booth encoders, so every digit net feeds
-the rows of one product. With a single copy and the encoders folded into the
-rows by synthesis, each NCO bit drove about 100 loads, whose clock-to-output
-of 2.2 ns took the product stage past the period before placement.
+Each lane is mixed with three products instead of four. With the sample
+x = I' + jQ' and the NCO value cos + j sin, the mix x (cos - j sin) is
 
-The front registers the stage-4 lanes once per tone for the same reason. With
-one register, each lane bit drove about 460 product gates of the eight tones.
+.. code-block:: text
+
+   re = (I' + Q') cos - Q' (cos - sin) = I' cos + Q' sin
+   im = (I' + Q') cos - I' (cos + sin) = Q' cos - I' sin
+
+which is exact in integers, so the result is the same to the bit as the four
+products of the specification. The front forms I' + Q' (18 bits) once for all
+tones. The NCO's last stage forms cos + sin and cos - sin (21 bits), each as
+one adder with the quadrant's negations folded in as inverted operands and
+carry-in bits, so the NCO output register holds cos, cos + sin and
+cos - sin. Each of these values and each sample form feeds the rows of one
+product only, which halves the fanout that the two NCO output copies and the
+two products per sample had before.
+
+The front registers the stage-4 lanes and their sums once per tone to keep
+the fanout down as well. With one register, each lane bit drove about 460
+product gates of the eight tones when every sample fed two products per tone.
 It also registers the product load flag, which is set while either lane mask
-holds a lane, once per product kind and pair of lanes of every tone
+holds a lane, once per product and pair of lanes of every tone
 (``PROD_LOAD_LANES``), so each copy enables 74 product register bits. A single
 flag decoded in the demodulator had enabled all 4,736 product register bits.
 The copies carry a keep attribute so that synthesis does not merge them. They
@@ -115,16 +127,22 @@ operands, and each stage holds one row of products or one adder tree ending in
 one carry-propagate adder. The multipliers of one tone are listed under
 `Synthesis results`_.
 
-The mixer's lane products and the discriminator's rotation and boundary
-products are written as radix-4 Booth rows. Both units use the same two
-modules for them. ``eqr_booth_encoder`` turns an operand of even width into
+The mixer's lane products, the NCO's slope products and the discriminator's
+rotation and boundary products are written as radix-4 Booth rows. All three
+use the same two modules for them. ``eqr_booth_encoder`` turns an operand of even width into
 its digits, and ``eqr_booth_rows`` selects and inverts the row of a
 multiplicand for each digit. Each unit places the rows at their digit
 positions and adds the plus-one of every negative row in its own adder tree,
 because hierarchical synthesis keeps both modules and would otherwise not see
 the constant zeros and sign bits of the placed rows. The calibration
-coefficients are Booth-encoded once into registers, and each NCO value is
-encoded right after its output register. Every row of both products of one
+coefficients are Booth-encoded once into registers. Each mixer product is one
+``eqr_booth_product``, which encodes its NCO value right after the output
+register and sums its rows. The NCO encodes the bin offset dt once per lane
+and negates the digits for the subtracted cosine slope, and sums the rows of
+each slope product with the table value and both rounding constants in one
+adder tree. The mixer and NCO trees take each row with its sign bit inverted
+and unextended and add one constant for the sign weights of all rows, so the
+trees hold no sign-extension columns. Every row of both products of one
 output, with the rounding constant, the offset and the row corrections, is
 summed in one adder tree. Synthesis maps a plain product to its
 own multiplier with its own final adder, which left the discriminator's
@@ -373,13 +391,13 @@ includes the SRAM macros.
      - Hold slow (ns)
      - Setup fast (ns)
      - Hold fast (ns)
-   * - ``t1_eqr_demod``
-     - 136,671
+   * - ``t1_split`` (``eqr_demod``)
+     - 89,950
      - none
-     - see below
-     - -2.451
+     - 1,057,605
+     - 2.262
      - 0.066
-     - see below
+     - 5.316
      - -0.086
    * - ``t1_eqr_integrator``
      - 15,737
@@ -419,9 +437,10 @@ area come from the synthesis step of ``make pnr PNR_UNITS=eqr_sequencer``,
 which runs the same flow. Before the rework the run had 45,074 cells,
 823,446 um2 and -0.857 ns setup slow, +1.159 ns fast.
 
-The demodulator and discriminator rows were measured after their products
-became Booth rows. Before that they were 151,231 and 70,523 cells at -2.845 ns
-and -6.042 ns. Their area and fast-corner setup were not recorded again.
+The demodulator row is the one-tone run of the current RTL, described under
+`Demodulator area`_. The discriminator row
+was measured after its products became Booth rows. Before that the two units
+were 151,231 and 70,523 cells at -2.845 ns and -6.042 ns.
 
 The multipliers of one tone are these. The rows marked as Booth rows are summed
 in the RTL and do not appear as multipliers in ``synth_multipliers.txt``.
@@ -435,20 +454,20 @@ in the RTL and do not appear as multipliers in ``synth_multipliers.txt``.
      - Product
      - Source
    * - Mixer, Booth rows
-     - 16
-     - 17 x 20
+     - 12
+     - 18 x 20 (four) and 17 x 21 (eight)
      - 37
-     - ``eqr_booth_rows.sv``, summed in ``eqr_demod_tone.sv``
-   * - NCO, correction
+     - ``eqr_booth_product.sv``, one per product in ``eqr_demod_tone.sv``
+   * - NCO, correction, Booth rows
      - 8
      - 17 x 15
-     - 32
-     - ``eqr_nco.sv`` line 183 and 184
+     - 39 with the table value
+     - ``eqr_booth_rows.sv``, summed in ``eqr_nco_slope.sv``
    * - NCO, phase
      - 5
      - 30 x 15, 15 x 15, 32 x 4 (two) and 32 x 3
      - 30, 15, 32 and 31
-     - ``eqr_nco.sv`` line 74, 75 and 80
+     - ``eqr_nco.sv`` line 53, 54 and 59
    * - Integrator
      - 4
      - 16 x 20
@@ -473,21 +492,19 @@ in the RTL and do not appear as multipliers in ``synth_multipliers.txt``.
 Every product is Booth-encoded except the 32 x 3 one, which is below the
 4 x 4 operand size that Booth encoding takes and has a constant operand.
 
-In ``t1_eqr_demod`` the NCO takes 36,092 cells and its eight quarter-wave
-tables 15,056 cells together, the mixer and masked sum of the tone 85,111, and
-the control shared by the tones 412.
+The cells of ``t1_eqr_demod`` by function are under `Demodulator area`_.
 
 The worst setup paths at the slow corner are these. A path that starts at a
 unit input carries the full 5.0 ns input delay, although at the top the same
 path starts at a register.
 
-* Demodulator, before the per-tone lane copies: ``acq_demod_lanes_s4_i``
-  through a lane product into ``demod_prod_s5`` at -2.451 ns. From a register (register-to-register paths
-  of the same netlist, reported by OpenSTA by hand), the NCO output
-  ``nco_demod_cos_s4`` or ``nco_demod_sin_s4`` into the lane products has
-  +1.196 ns, the worst register-to-register path of the run. With one copy of
-  each NCO output the same path was at -0.065 ns, because each bit drove 99
-  loads with 2.21 ns clock-to-output. Two copies halve the fanout (1.16 ns).
+* Demodulator (``t1_split``): the timestamp input ``acq_demod_ts_s1_i``
+  through the phase multiply into ``nco_prod_low_s0`` at +2.262 ns. Register
+  to register (reported with OpenSTA on the same netlist), the worst path is
+  the bin offset ``nco_dt_s2`` through the slope rows into ``nco_cos_s3`` at
+  +5.940 ns. The two-copy NCO output of the earlier design had +2.510 ns into
+  the lane products. Each NCO value and each sample form now feeds the rows of
+  one product only.
 * Discriminator: the unit input ``cfg_disc_i`` (shift) through the stage-8
   centring into ``x_s9`` at -0.473 ns. Register to register (reported the
   same way), the rotation
@@ -503,6 +520,180 @@ path starts at a register.
   at +0.846 ns, each carrying the 5 ns input or output delay. Register to register the worst is +3.958 ns.
 * Stream: ``m_axis_tready`` into the capture register ``ram_sample_s5`` at
   5.651 ns. No path from ``m_axis_tready`` reaches an SRAM macro pin.
+
+Demodulator area
+~~~~~~~~~~~~~~~~
+
+The demodulator's budget is 70,000 cells per tone. Every figure below is a
+one-tone run of the unit, ``make synth SYN_VARIANT=<variant> EQR_TOP=eqr_demod
+EQR_NUM_TONES=1``, with the flow options of ``syn/config.mk`` (hierarchical
+synthesis, the ABC speed script, Kogge-Stone adders) unless the row names
+another. The split by function comes from the hierarchy of the synthesized
+netlist and, inside a module, from the fan-in cone of each register group
+(counted with Yosys ``select`` on the netlist, stopping at registers). Buffers
+are the ones ABC inserts and are counted in each row.
+
+The first table splits the run of the earlier design (``t1_eqr_demod``, four
+products per lane, two NCO output copies, the slope products left to the
+Booth pass of ``syn/canonicalize.tcl``) and the run of the current RTL
+(``t1_split``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Before
+     - After
+     - Buffers after
+   * - NCO phase multiply and lane terms, stage 0
+     - 6,962
+     - 6,431
+     - 959
+   * - NCO phase sum per lane, stage 1
+     - 787
+     - 673
+     - 138
+   * - NCO table reads, 8
+     - 15,056
+     - 15,056
+     - 2,560
+   * - NCO bin offset and table registers, stage 2
+     - 620
+     - 536
+     - 4
+   * - NCO slope products and correction, 8 products
+     - 24,212
+     - 17,764
+     - 2,368
+   * - NCO limit, quadrant mapping and output registers
+     - 2,258
+     - 3,944
+     - 304
+   * - NCO logic outside these cones
+     - 323
+     - 384
+     - 7
+   * - Mixer Booth encoders
+     - 912 (16)
+     - 732 (12)
+     - 24
+   * - Mixer Booth rows
+     - 17,648 (16)
+     - 14,272 (12)
+     - 3,064
+   * - Mixer adder trees and final adders
+     - 46,978 (16)
+     - 20,080 (12)
+     - 2,020
+   * - Product registers and their enables
+     - 1,047
+     - 1,135
+     - 245
+   * - Masked sums, carry and output registers, stage 6
+     - 17,735
+     - 8,721
+     - 1,003
+   * - Cells counted in both stage cones of the tone
+     - -793
+     - -192
+     - -191
+   * - Control shared by the tones
+     - 414
+     - 414
+     - 280
+   * - Total
+     - 134,159
+     - 89,950
+     - 12,785
+
+The mixer rows of the before column hold the compressor trees and the final
+adders together. Run to the point before ABC on the run's own netlist (the
+flow's Yosys steps without ABC, counted by the map each gate came from), the
+tone module held 21,196 full-adder gates of the compressor trees and 7,712
+gates of Kogge-Stone final adders, so about three quarters of those cells were
+compressors and one quarter final adders.
+
+Before the change, 50,075 of the cells were buffers that ABC inserts in its
+mapping, 33,412 of them in the tone module that held the 16 product trees and
+the stage-6 sums. The same logic in small modules gets far fewer, so the
+products and the slope correction are now modules of their own
+(``eqr_booth_product``, ``eqr_nco_slope``, and ``eqr_nco_quadrant`` for the
+last NCO stage). Of the after figures, the slope correction is four
+``eqr_nco_slope`` of 4,397 cells (8 rows of 882, 4 dt encoders of 45 and the
+two trees with their final adders, 2,588) and 176 register cells. A mixer
+product is 2,873 cells for (I' + Q') cos and 2,949 for I' (cos + sin) and
+Q' (cos - sin), of which the rows are 1,158 and 1,205 and the trees with
+their final adders 1,658 and 1,681.
+
+The second table lists every run, with the worst setup slack of the unit
+report (paths from a unit input carry the 5.0 ns input delay) and, for the
+runs where it was reported, the worst register-to-register slack, measured
+with OpenSTA on the same netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - RTL and flow
+     - Cells
+     - Setup slow (ns)
+     - Setup fast (ns)
+     - Register to register, slow (ns)
+   * - ``t1_eqr_demod``
+     - before the change, flow as committed
+     - 134,159
+     - -1.834
+     - +3.577
+     - +2.510
+   * - ``t1_demod_area``
+     - before, ``ABC_AREA=1``
+     - 134,738
+     - +0.930
+     - +4.702
+     - not reported
+   * - ``t1_demod_d25``
+     - before, ``ABC_CLOCK_PERIOD_IN_PS=25000``
+     - 134,159
+     - -1.834
+     - +3.577
+     - not reported
+   * - ``t1_gauss``
+     - three products, trees without sign extension
+     - 96,418
+     - -0.564
+     - +4.122
+     - not reported
+   * - ``t1_split``
+     - and the slope correction as one tree, products and NCO stages in
+       modules of their own
+     - 89,950
+     - +2.262
+     - +5.316
+     - +5.940
+   * - ``t1_split_bk``
+     - as ``t1_split``, ``SYNTH_OPERATIONS_ARGS=-booth``, which leaves every
+       carry-propagate adder to the Brent-Kung map of Yosys
+     - 87,816
+     - +1.943
+     - +5.150
+     - +5.858
+
+The area script gave no fewer cells, and the doubled clock period that ABC
+maps against gave the same netlist, so ABC's buffering does not follow its
+delay target. The three-product mix, with product trees that hold no
+sign-extension columns and sit in modules of their own, took 37,741 cells
+per tone. The slope correction as one tree per output and the NCO stages in
+modules of their own took 6,468 more.
+
+The tone takes 89,536 cells in ``t1_split``, so the budget of 70,000 per tone
+is not met. The Brent-Kung map saves 2,134 more at +1.943 ns, but
+``syn/config.mk`` keeps the Kogge-Stone map, because the map applies to every
+unit of the full build and the other units have not been timed with it. The
+largest parts left are the mixer products (35,084 with their rows and
+encoders), the NCO tables (15,056) and the slope correction (17,764). The
+slope format proposed in the interface specification (section Proposed slope
+format) would narrow the slope correction and the tables and needs review and
+a model change before the RTL.
 
 Netlist test
 ~~~~~~~~~~~~
