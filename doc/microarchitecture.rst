@@ -677,8 +677,15 @@ with OpenSTA on the same netlist.
      - +1.943
      - +5.150
      - +5.858
+   * - ``t1_split_area``
+     - as ``t1_split``, ``ABC_AREA=1``
+     - 91,670
+     - +3.229
+     - +5.689
+     - not reported
 
-The area script gave no fewer cells, and the doubled clock period that ABC
+The area script gave no fewer cells on either RTL, only more slack, and the
+doubled clock period that ABC
 maps against gave the same netlist, so ABC's buffering does not follow its
 delay target. The three-product mix, with product trees that hold no
 sign-extension columns and sit in modules of their own, took 37,741 cells
