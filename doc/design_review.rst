@@ -510,3 +510,61 @@ are the reviewer's.
      - The sentence names the frames that reach the port after the jump
        cycle.
      - none (wording)
+
+Review of the area budgets and the NCO slope format
+----------------------------------------------------
+
+The full build came to 1.70 million cells, far above the architecture's
+estimate, so the architecture now gives area budgets per unit (L3). The
+demodulator was first cut by exact rewrites, which change no number format.
+A narrower slope correction of the NCO was then proposed as a format change
+and given to a reviewer who read only the requirements and the Datapath
+arithmetic section with the proposal. The reviewer recomputed the slope and
+product ranges, swept all 2^30 table offsets of one quadrant against exact
+sine and cosine, built a worst-case window at MAX_WINDOW 64 and 512, and
+measured the spurs with a NumPy FFT at 45 frequency words. The bound holds
+(0.91 LSB before the output rounding in the joint worst case, spurs at
+-119.7 dBc at worst). S1 and S2 are the reviewer's findings. The proposal is
+not yet in the RTL or the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L3
+     - The full build came to 1,695,666 cells, 137,000 per tone in the
+       demodulator (sixteen exact lane products, eight table reads and eight
+       slope products, two NCO output copies) and 42,000 per tone in the
+       discriminator, so the datapath units cannot be laid out.
+     - high
+     - Area budgets of 70,000 cells per tone for the demodulator, 20,000 per
+       tone for the discriminator and 1,000,000 for the full build. The
+       demodulator now uses three products per lane with the sample pre-add
+       in the front, NCO pre-adds in place of the output copies, and one
+       tree per product and per slope correction: 89,950 cells at one tone,
+       still over its budget (README, Known issues).
+     - ``make synth SYN_VARIANT=t1_split EQR_TOP=eqr_demod
+       EQR_NUM_TONES=1``, ``nco-test``, ``tb:precision_*``,
+       ``tb:eight_tones``
+   * - S1
+     - At phase 0 the corrected cosine is clipped from 2,097,157 to the
+       maximum, 8.93 x 2^-21 away from the first-order value, outside the
+       per-component rounding term the proposal states. The current format
+       does the same.
+     - low
+     - To be fixed in the proposal's text: bound the sine and cosine error as
+       one figure from the sweep, or say that the clip moves the value
+       towards the exact one.
+     - none (wording of a proposal)
+   * - S2
+     - The proposal gives a margin of 0.09 LSB to the 2 LSB target, but both
+       results are integers, so the margin before the output rounding is
+       larger (1.09 LSB in the joint worst case).
+     - low
+     - To be fixed in the proposal's text with the joint bound.
+     - none (wording of a proposal)
