@@ -21,7 +21,6 @@ module eqr_disc_lane
   localparam int BND_W = BND_PROD_W + 1;
   localparam int BND_SHIFT = 15;
   localparam int SQUARE_W = 2 * UV_W;
-  localparam int RAD_W = RADIUS_W + 2;
   localparam int MAG_W = S_W + 1;
   localparam int BOUNDARIES = 3;
   localparam int LEVELS = 3;
@@ -32,6 +31,19 @@ module eqr_disc_lane
   localparam logic signed [X_W-1:0] Z_MIN = -Z_MAX - X_W'(1);
   localparam logic signed [UV_W-1:0] UV_MAX = {1'b0, {(UV_W - 1) {1'b1}}};
   localparam logic signed [UV_W-1:0] UV_MIN = -UV_MAX - UV_W'(1);
+
+  // Sign offsets of the Booth rows
+  localparam logic [ROT_W-1:0] ROTATION_BIAS = ROT_W'(64'(1) << (ROT_SHIFT - 1))
+      - ROT_W'(2 * row_offsets(
+      X_W + 1
+  ));
+  localparam logic [BND_W-1:0] BOUNDARY_BIAS = BND_W'(64'(1) << (BND_SHIFT - 1))
+      - BND_W'(2 * row_offsets(
+      UV_W + 1
+  )) - BND_W'(64'(1) << (BND_SHIFT + UV_W - 1));
+
+  // Sign offsets of the two squares, -2 (2^39 - 2^20) modulo 2^40
+  localparam logic [SQUARE_W-1:0] SQUARE_BIAS = SQUARE_W'(64'(1) << (UV_W + 1));
 
   // Boundary and level order
   localparam int B01 = 0;
@@ -74,19 +86,12 @@ module eqr_disc_lane
   booth_coef_t rot_im_digits;
   booth_coef_t normal_a_digits[BOUNDARIES];
   booth_coef_t normal_b_digits[BOUNDARIES];
-  logic [ROT_W-1:0] rot_re_correction;
-  logic [ROT_W-1:0] rot_im_correction;
-  logic [ROT_W-1:0] rot_im_negated_correction;
-  logic [BND_W-1:0] normal_a_correction[BOUNDARIES];
-  logic [BND_W-1:0] normal_b_correction[BOUNDARIES];
   booth_coef_t rot_re_digits_s9;
   booth_coef_t rot_im_digits_s9;
   booth_coef_t rot_im_negated_s9;
-  logic signed [ROT_W-1:0] rotation_u_bias_s9;
-  logic signed [ROT_W-1:0] rotation_v_bias_s9;
   booth_coef_t [BOUNDARIES-1:0] normal_a_digits_s10;
   booth_coef_t [BOUNDARIES-1:0] normal_b_digits_s10;
-  logic signed [BOUNDARIES-1:0][BND_W-1:0] boundary_bias_s10;
+  logic signed [BOUNDARIES-1:0][UV_W-1:0] offset_e_s10;
   logic signed [COEF_W-1:0] normal_a[BOUNDARIES];
   logic signed [COEF_W-1:0] normal_b[BOUNDARIES];
   logic signed [UV_W-1:0] offset_e[BOUNDARIES];
@@ -107,8 +112,8 @@ module eqr_disc_lane
   carry_t carry_s10;
   // The low bits are dropped by the rounding shift
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [ROT_W-1:0] rotation_u_s9;
-  logic signed [ROT_W-1:0] rotation_v_s9;
+  logic [ROT_W-1:0] rotation_u_s9;
+  logic [ROT_W-1:0] rotation_v_s9;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DIGITS-1:0][X_W:0] rot_re_x_rows_s9;
   logic [DIGITS-1:0][X_W:0] rot_im_y_rows_s9;
@@ -127,16 +132,13 @@ module eqr_disc_lane
   carry_t carry_s11;
   // The low bits are dropped by the rounding shift
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [BND_W-1:0] boundary_sum_s10[BOUNDARIES];
+  logic [BND_W-1:0] boundary_sum_s10[BOUNDARIES];
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BOUNDARIES-1:0][DIGITS-1:0][UV_W:0] normal_a_rows_s10;
   logic [BOUNDARIES-1:0][DIGITS-1:0][UV_W:0] normal_b_rows_s10;
-  logic signed [SQUARE_W-1:0] square_u_s10;
-  logic signed [SQUARE_W-1:0] square_v_s10;
+  logic [SQUARE_W-1:0] square_sum_s10;
   logic signed [S_W-1:0] distance_s11[BOUNDARIES];
-  logic signed [SQUARE_W-1:0] square_u_s11;
-  logic signed [SQUARE_W-1:0] square_v_s11;
-  logic signed [RAD_W-1:0] radius_slack_s11;
+  logic [SQUARE_W-1:0] square_sum_s11;
   logic outlier_s11;
   logic clip_s11;
 
@@ -224,6 +226,16 @@ module eqr_disc_lane
     return result;
   endfunction
 
+  // Sum of the sign weights of one product's rows
+  function automatic logic [63:0] row_offsets(input int row_w);
+    logic [63:0] result;
+    result = '0;
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      result = result + (64'(1) << (row_w - 1 + 2 * digit));
+    end
+    return result;
+  endfunction
+
   // Collect the plus-one of each negative row
   function automatic logic [BND_W-1:0] booth_correction(input booth_coef_t digits);
     logic [BND_W-1:0] result;
@@ -234,16 +246,34 @@ module eqr_disc_lane
     return result;
   endfunction
 
-  // Place a rotation row at its digit position
-  function automatic logic [ROT_W-1:0] rotation_row(input logic signed [X_W:0] row,
-                                                    input int position);
-    return ROT_W'(row) <<< (2 * position);
+  // Place a rotation row at its digit position.
+  // The sign bit is inverted instead of extended, and the bias takes back its weight.
+  function automatic logic [ROT_W-1:0] rotation_row(input logic [X_W:0] row, input int position);
+    return ROT_W'({!row[X_W], row[X_W-1:0]}) << (2 * position);
   endfunction
 
-  // Place a boundary row at its digit position
-  function automatic logic [BND_W-1:0] boundary_row(input logic signed [UV_W:0] row,
-                                                    input int position);
-    return BND_W'(row) <<< (2 * position);
+  // Place a boundary row at its digit position, sign bit inverted
+  function automatic logic [BND_W-1:0] boundary_row(input logic [UV_W:0] row, input int position);
+    return BND_W'({!row[UV_W], row[UV_W-1:0]}) << (2 * position);
+  endfunction
+
+  // Square of a signed value as AND terms.
+  // The terms with the sign bit are negative, so they enter inverted and the bias takes back
+  // their weight.
+  function automatic logic [SQUARE_W-1:0] square(input logic signed [UV_W-1:0] value);
+    logic [SQUARE_W-1:0] result;
+    logic [UV_W-2:0] low;
+    logic [UV_W-2:0] sign_terms;
+    logic [UV_W-2:0] cross_terms;
+    low = value[UV_W-2:0];
+    sign_terms = ~(low &{(UV_W - 1) {value[UV_W-1]}});
+    result = (SQUARE_W'(value[UV_W-1]) << (2 * UV_W - 2)) + (SQUARE_W'(sign_terms) << UV_W);
+    for (int bit_index = 0; bit_index < UV_W - 1; bit_index++) begin
+      cross_terms = (low >> (bit_index + 1)) & {(UV_W - 1) {value[bit_index]}};
+      result = result + (SQUARE_W'(value[bit_index]) << (2 * bit_index))
+          + (SQUARE_W'(cross_terms) << (2 * bit_index + 2));
+    end
+    return result;
   endfunction
 
   // Boundary calibration in array form
@@ -272,10 +302,6 @@ module eqr_disc_lane
       .digits_o(rot_im_digits)
   );
 
-  assign rot_re_correction = ROT_W'(booth_correction(rot_re_digits));
-  assign rot_im_correction = ROT_W'(booth_correction(rot_im_digits));
-  assign rot_im_negated_correction = ROT_W'(booth_correction(booth_negate(rot_im_digits)));
-
   for (genvar boundary = 0; boundary < BOUNDARIES; boundary++) begin : g_digits
     eqr_booth_encoder #(
         .WIDTH(COEF_W)
@@ -290,9 +316,6 @@ module eqr_disc_lane
         .value_i (normal_b[boundary]),
         .digits_o(normal_b_digits[boundary])
     );
-
-    assign normal_a_correction[boundary] = booth_correction(normal_a_digits[boundary]);
-    assign normal_b_correction[boundary] = booth_correction(normal_b_digits[boundary]);
   end
 
   // Register the product calibration in the lane.
@@ -300,32 +323,18 @@ module eqr_disc_lane
   // idle, and a new result needs several more cycles to reach stage 8, so no result sees the lag.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rot_re_digits_s9   <= '0;
-      rot_im_digits_s9   <= '0;
-      rotation_u_bias_s9 <= '0;
-      rotation_v_bias_s9 <= '0;
+      rot_re_digits_s9    <= '0;
+      rot_im_digits_s9    <= '0;
+      normal_a_digits_s10 <= '0;
+      normal_b_digits_s10 <= '0;
+      offset_e_s10        <= '0;
     end else begin
       rot_re_digits_s9 <= rot_re_digits;
       rot_im_digits_s9 <= rot_im_digits;
-      rotation_u_bias_s9 <= ROT_W'(1 << (ROT_SHIFT - 1)) + rot_re_correction
-          + rot_im_negated_correction;
-      rotation_v_bias_s9 <= ROT_W'(1 << (ROT_SHIFT - 1)) + rot_re_correction + rot_im_correction;
-    end
-  end
-
-  // Fold offset, rounding and row corrections into one bias per boundary
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      normal_a_digits_s10 <= '0;
-      normal_b_digits_s10 <= '0;
-      boundary_bias_s10   <= '0;
-    end else begin
       for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
         normal_a_digits_s10[boundary] <= normal_a_digits[boundary];
         normal_b_digits_s10[boundary] <= normal_b_digits[boundary];
-        boundary_bias_s10[boundary] <= (BND_W'(offset_e[boundary]) <<< BND_SHIFT)
-            + BND_W'(1 << (BND_SHIFT - 1)) + normal_a_correction[boundary]
-            + normal_b_correction[boundary];
+        offset_e_s10[boundary] <= offset_e[boundary];
       end
     end
   end
@@ -359,13 +368,15 @@ module eqr_disc_lane
     end
   end
 
+  // Load the stage registers on every cycle.
+  // Only the result register must hold its value, and it loads on a valid result only.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_s9 <= '0;
       x_s9     <= '0;
       y_s9     <= '0;
       clip_s9  <= 1'b0;
-    end else if (integ_lane_res_s8_i.valid) begin
+    end else begin
       carry_s9 <= carry_s8;
       x_s9     <= centred_re_s8.value;
       y_s9     <= centred_im_s8.value;
@@ -412,10 +423,12 @@ module eqr_disc_lane
       .rows_o   (rot_im_x_rows_s9)
   );
 
-  // Rotate and scale in one adder tree, Booth rows and biases together
+  // Rotate and scale in one adder tree, Booth rows, row corrections and bias together
   always_comb begin
-    rotation_u_s9 = rotation_u_bias_s9;
-    rotation_v_s9 = rotation_v_bias_s9;
+    rotation_u_s9 = ROTATION_BIAS + ROT_W'(booth_correction(rot_re_digits_s9)) +
+        ROT_W'(booth_correction(rot_im_negated_s9));
+    rotation_v_s9 = ROTATION_BIAS + ROT_W'(booth_correction(rot_re_digits_s9)) +
+        ROT_W'(booth_correction(rot_im_digits_s9));
     for (int digit = 0; digit < DIGITS; digit++) begin
       rotation_u_s9 = rotation_u_s9 + rotation_row(rot_re_x_rows_s9[digit], digit) +
           rotation_row(rot_im_y_rows_s9[digit], digit);
@@ -442,7 +455,7 @@ module eqr_disc_lane
       radius_u_s10 <= '0;
       radius_v_s10 <= '0;
       clip_s10     <= 1'b0;
-    end else if (valid_s9) begin
+    end else begin
       carry_s10    <= carry_s9;
       radius_u_s10 <= rotated_u_s9.value;
       radius_v_s10 <= rotated_v_s9.value;
@@ -459,7 +472,7 @@ module eqr_disc_lane
       if (!rst_n) begin
         boundary_u_s10[boundary] <= '0;
         boundary_v_s10[boundary] <= '0;
-      end else if (valid_s9) begin
+      end else begin
         boundary_u_s10[boundary] <= rotated_u_s9.value;
         boundary_v_s10[boundary] <= rotated_v_s9.value;
       end
@@ -487,10 +500,13 @@ module eqr_disc_lane
     );
   end
 
-  // Signed distances, Booth rows of both products and the bias in one adder tree
+  // Signed distances, Booth rows of both products, row corrections, offset and bias in one
+  // adder tree. The offset's sign bit is inverted like a row's.
   always_comb begin
     for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
-      boundary_sum_s10[boundary] = boundary_bias_s10[boundary];
+      boundary_sum_s10[boundary] = BOUNDARY_BIAS + booth_correction(normal_a_digits_s10[boundary]) +
+          booth_correction(normal_b_digits_s10[boundary]) + (
+          BND_W'({!offset_e_s10[boundary][UV_W-1], offset_e_s10[boundary][UV_W-2:0]}) << BND_SHIFT);
       for (int digit = 0; digit < DIGITS; digit++) begin
         boundary_sum_s10[boundary] = boundary_sum_s10[boundary] +
             boundary_row(normal_a_rows_s10[boundary][digit], digit) +
@@ -499,9 +515,8 @@ module eqr_disc_lane
     end
   end
 
-  // Radius squares, compared with the radius in stage 11
-  assign square_u_s10 = radius_u_s10 * radius_u_s10;
-  assign square_v_s10 = radius_v_s10 * radius_v_s10;
+  // Sum of the radius squares in one adder tree, compared with the radius in stage 11
+  assign square_sum_s10 = SQUARE_BIAS + square(radius_u_s10) + square(radius_v_s10);
 
   // Stage 11 register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -514,18 +529,16 @@ module eqr_disc_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      carry_s11    <= '0;
-      square_u_s11 <= '0;
-      square_v_s11 <= '0;
-      clip_s11     <= 1'b0;
+      carry_s11      <= '0;
+      square_sum_s11 <= '0;
+      clip_s11       <= 1'b0;
       for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
         distance_s11[boundary] <= '0;
       end
-    end else if (valid_s10) begin
-      carry_s11    <= carry_s10;
-      square_u_s11 <= square_u_s10;
-      square_v_s11 <= square_v_s10;
-      clip_s11     <= clip_s10;
+    end else begin
+      carry_s11      <= carry_s10;
+      square_sum_s11 <= square_sum_s10;
+      clip_s11       <= clip_s10;
       for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
         distance_s11[boundary] <= $signed(boundary_sum_s10[boundary][BND_W-1:BND_SHIFT]);
       end
@@ -533,9 +546,7 @@ module eqr_disc_lane
   end
 
   // Radius test
-  assign radius_slack_s11 = RAD_W'(cfg_disc_i.radius2) - RAD_W'(square_u_s11)
-      - RAD_W'(square_v_s11);
-  assign outlier_s11 = radius_slack_s11[RAD_W-1];
+  assign outlier_s11 = square_sum_s11 > cfg_disc_i.radius2;
 
   // Margin tests against each level, per boundary
   assign level_s11[LEVEL_GUARD] = cfg_disc_i.guard;
