@@ -21,7 +21,6 @@ module eqr_disc_lane
   localparam int BND_W = BND_PROD_W + 1;
   localparam int BND_SHIFT = 15;
   localparam int SQUARE_W = 2 * UV_W;
-  localparam int MAG_W = S_W + 1;
   localparam int BOUNDARIES = 3;
   localparam int LEVELS = 3;
   localparam int DIGITS = COEF_W / 2;
@@ -147,6 +146,8 @@ module eqr_disc_lane
   logic [LEVELS-1:0] at_least_s11[BOUNDARIES];
   logic [LEVELS-1:0] margin_ok_s11;
   logic [LEVELS-1:0] none_ok_s11;
+  logic [MARGIN_W-1:0] level_negated_s11[LEVELS];
+  logic [MARGIN_W-1:0] magnitude_s11[BOUNDARIES];
   state_e region_s11;
   state_e state_s11;
   logic [1:0] confidence_s11;
@@ -205,14 +206,14 @@ module eqr_disc_lane
     return result;
   endfunction
 
-  // Is |distance| at least the level, without forming the magnitude
-  function automatic logic magnitude_at_least(input logic signed [S_W-1:0] distance,
-                                              input logic [MARGIN_W-1:0] level);
-    logic signed [MAG_W-1:0] below;
-    logic signed [MAG_W-1:0] above;
-    below = MAG_W'(distance) + $signed(MAG_W'(level)) - MAG_W'(1);
-    above = MAG_W'(distance) - $signed(MAG_W'(level));
-    return distance[S_W-1] ? below[MAG_W-1] : !above[MAG_W-1];
+  // Is the magnitude m + negative at least the level, given the level's negation.
+  // This is the carry out of m - level + negative, so one carry chain decides it.
+  function automatic logic magnitude_at_least(input logic [MARGIN_W-1:0] magnitude,
+                                              input logic negative,
+                                              input logic [MARGIN_W-1:0] level_negated);
+    logic [MARGIN_W:0] sum;
+    sum = {1'b0, magnitude} + {1'b0, level_negated} + (MARGIN_W + 1)'(negative);
+    return sum[MARGIN_W];
   endfunction
 
   // Negate every nonzero digit
@@ -553,16 +554,29 @@ module eqr_disc_lane
   assign level_s11[LEVEL_LO] = cfg_disc_i.conf_lo;
   assign level_s11[LEVEL_HI] = cfg_disc_i.conf_hi;
 
+  // Negate each level once for the three boundaries.
+  // A level of 0 negates to 0 and has no carry out, so it is met by the zero test instead.
+  always_comb begin
+    for (int level = 0; level < LEVELS; level++) begin
+      level_negated_s11[level] = -level_s11[level];
+      none_ok_s11[level] = (level_s11[level] == '0);
+    end
+  end
+
+  // Take |s| - 1 of a negative distance as its inverse
+  always_comb begin
+    for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
+      magnitude_s11[boundary] = distance_s11[boundary][MARGIN_W-1:0]
+          ^ {MARGIN_W{distance_s11[boundary][S_W-1]}};
+    end
+  end
+
   always_comb begin
     for (int boundary = 0; boundary < BOUNDARIES; boundary++) begin
       for (int level = 0; level < LEVELS; level++) begin
-        at_least_s11[boundary][level] =
-            magnitude_at_least(distance_s11[boundary], level_s11[level]);
+        at_least_s11[boundary][level] = none_ok_s11[level] || magnitude_at_least(
+            magnitude_s11[boundary], distance_s11[boundary][S_W-1], level_negated_s11[level]);
       end
-    end
-    // A NONE point has margin 0, which still meets a level of 0
-    for (int level = 0; level < LEVELS; level++) begin
-      none_ok_s11[level] = (level_s11[level] == '0);
     end
   end
 

@@ -18,7 +18,6 @@ module eqr_discriminator
     output err_inc_t                 disc_err_o
 );
 
-  result_t [NUM_TONES-1:0] lane_result_s12;
   logic [NUM_TONES-1:0] lane_busy;
   logic unused_inputs;
 
@@ -29,17 +28,14 @@ module eqr_discriminator
         .rst_n                 (rst_n),
         .cfg_disc_i            (cfg_disc_i[tone]),
         .integ_lane_res_s8_i   (integ_disc_res_s8_i[tone]),
-        .lane_disc_result_s12_o(lane_result_s12[tone]),
+        .lane_disc_result_s12_o(disc_result_s12_o[tone]),
         .lane_disc_busy_o      (lane_busy[tone])
     );
   end
 
-  // Results of built tones only
-  always_comb begin
-    disc_result_s12_o = '0;
-    for (int tone = 0; tone < NUM_TONES; tone++) begin
-      disc_result_s12_o[tone] = lane_result_s12[tone];
-    end
+  // No results from tones above the build
+  for (genvar tone = NUM_TONES; tone < MAX_TONES; tone++) begin : g_absent
+    assign disc_result_s12_o[tone] = '0;
   end
 
   // Count outliers and guard hits of this cycle
@@ -47,9 +43,9 @@ module eqr_discriminator
     disc_err_o = '0;
     for (int tone = 0; tone < NUM_TONES; tone++) begin
       disc_err_o.outlier = disc_err_o.outlier
-          + ERR_INC_W'(lane_result_s12[tone].valid && lane_result_s12[tone].flags.outlier);
+          + ERR_INC_W'(disc_result_s12_o[tone].valid && disc_result_s12_o[tone].flags.outlier);
       disc_err_o.guard = disc_err_o.guard
-          + ERR_INC_W'(lane_result_s12[tone].valid && lane_result_s12[tone].flags.guard);
+          + ERR_INC_W'(disc_result_s12_o[tone].valid && disc_result_s12_o[tone].flags.guard);
     end
   end
 
