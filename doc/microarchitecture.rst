@@ -51,10 +51,11 @@ Pipeline
      - rotation and scale
    * - 11
      - ``eqr_disc_lane``
-     - three boundaries and the radius test
+     - three boundaries and the sum of the radius squares
    * - 12
      - ``eqr_disc_lane``
-     - state, margin, confidence and flags into the result register
+     - radius compare, state, margin tests, confidence and flags into the
+       result register
    * - 12 to 15
      - ``eqr_sequencer``
      - WAIT and BRANCH resolve in the result cycle, the TRIG from the prefetch
@@ -122,16 +123,36 @@ its digits, and ``eqr_booth_rows`` selects and inverts the row of a
 multiplicand for each digit. Each unit places the rows at their digit
 positions and adds the plus-one of every negative row in its own adder tree,
 because hierarchical synthesis keeps both modules and would otherwise not see
-the constant zeros and sign bits of the placed rows. The calibration
-coefficients are Booth-encoded once into registers, and each NCO value is
-encoded right after its output register. Every row of both products of one
-output, with the rounding constant, the offset and the row corrections, is
-summed in one adder tree. Synthesis maps a plain product to its
-own multiplier with its own final adder, which left the discriminator's
-boundary stage 6 ns over the period. The discriminator also keeps a registered
-copy of its calibration, one cycle behind the active bank, which is safe
-because the bank swaps only while the datapath is empty, and one copy of u and
-v per boundary.
+the constant zeros and sign bits of the placed rows. Each NCO value is encoded
+right after its output register. Synthesis maps a plain product to its own
+multiplier with its own final adder, which left the discriminator's boundary
+stage 6 ns over the period.
+
+In the discriminator, every row of both products of one output, with the
+plus-ones of the negative rows, the boundary offset and one constant bias, is
+summed in one adder tree. A row enters its tree with the sign bit inverted
+instead of extended, and the bias takes back the weight of the sign bits
+together with the rounding constant, so the result is exact modulo the tree
+width. The boundary offset enters the same way. Sign-extended rows put a copy
+of their sign bit into every column above them, which added about 45 % to
+the row bits of each tree, and synthesis buffered each sign bit to up to 16 adder
+inputs.
+
+The radius squares are not multipliers. The lane forms ``u * u + v * v`` as
+one tree of AND terms (a square needs each product of two different bits only
+once, doubled), with the terms of the sign bit inverted and the bias taking
+back their weight, and registers the 40-bit sum for the compare in stage 12.
+The margin tests need no magnitude either. A negative distance is inverted to
+``|s| - 1``, each level is negated once for the three boundaries, and each of
+the nine tests is the carry out of one two-operand sum with the distance's
+sign as carry in. A level of 0 is met by its zero test.
+
+The discriminator keeps a registered copy of its product calibration (the
+Booth digits of the coefficients and the three boundary offsets), one cycle
+behind the active bank, which is safe because the bank swaps only while the
+datapath is empty. It also registers u and v once per boundary and once for
+the squares. Its stage registers load on every cycle, because only the result
+register must hold a value, and that one loads on a valid result only.
 
 Window cycles
 -------------
@@ -390,12 +411,12 @@ includes the SRAM macros.
      - 2.259
      - -0.082
    * - ``t1_eqr_discriminator``
-     - 42,486
+     - 29,571
      - none
-     - see below
-     - -0.473
+     - 357,500
+     - 1.068
      - 0.077
-     - see below
+     - 4.833
      - -0.081
    * - ``seq`` (``eqr_sequencer``)
      - 28,333
@@ -419,9 +440,10 @@ area come from the synthesis step of ``make pnr PNR_UNITS=eqr_sequencer``,
 which runs the same flow. Before the rework the run had 45,074 cells,
 823,446 um2 and -0.857 ns setup slow, +1.159 ns fast.
 
-The demodulator and discriminator rows were measured after their products
-became Booth rows. Before that they were 151,231 and 70,523 cells at -2.845 ns
-and -6.042 ns. Their area and fast-corner setup were not recorded again.
+The demodulator row was measured after its products became Booth rows, and
+the discriminator row after the area work under `Discriminator area`_. Before
+the Booth rows they were 151,231 and 70,523 cells at -2.845 ns and -6.042 ns.
+The demodulator's area and fast-corner setup were not recorded again.
 
 The multipliers of one tone are these. The rows marked as Booth rows are summed
 in the RTL and do not appear as multipliers in ``synth_multipliers.txt``.
@@ -464,14 +486,15 @@ in the RTL and do not appear as multipliers in ``synth_multipliers.txt``.
      - 16 x 20
      - 36
      - ``eqr_booth_rows.sv``, summed in ``eqr_disc_lane.sv``
-   * - Discriminator, radius
+   * - Discriminator, radius, AND terms
      - 2
      - 20 x 20
      - 40
-     - ``eqr_disc_lane.sv``, the squares of u and v
+     - ``eqr_disc_lane.sv``, the squares of u and v summed in one tree
 
 Every product is Booth-encoded except the 32 x 3 one, which is below the
-4 x 4 operand size that Booth encoding takes and has a constant operand.
+4 x 4 operand size that Booth encoding takes and has a constant operand, and
+the discriminator's two squares, which are summed from their AND terms.
 
 In ``t1_eqr_demod`` the NCO takes 36,092 cells and its eight quarter-wave
 tables 15,056 cells together, the mixer and masked sum of the tone 85,111, and
@@ -489,11 +512,13 @@ path starts at a register.
   each NCO output the same path was at -0.065 ns, because each bit drove 99
   loads with 2.21 ns clock-to-output. Two copies halve the fanout (1.16 ns).
 * Discriminator: the unit input ``cfg_disc_i`` (shift) through the stage-8
-  centring into ``x_s9`` at -0.473 ns. Register to register (reported the
-  same way), the rotation
-  stage has +2.905 ns and the boundary stage +3.754 ns. Before the Booth rows,
-  ``u_s10`` to ``distance_s11`` was at -6.042 ns, 5.06 ns of it the
-  clock-to-output of ``u_s10`` into an unbuffered fanout of 307.
+  rounding and centring into ``y_s9`` at +1.068 ns. Register to register
+  (reported by OpenSTA by hand on the same netlist), the rotation stage has
+  +4.918 ns, the boundary and square stage +4.995 ns and the decision stage
+  +7.286 ns at the slow corner, and +9.329, +9.360 and +10.347 ns at the fast
+  corner. Before the Booth rows, ``u_s10`` to ``distance_s11`` was at
+  -6.042 ns, 5.06 ns of it the clock-to-output of ``u_s10`` into an unbuffered
+  fanout of 307.
 * Sequencer: before the trigger queue rework, ``link_seq_head_i`` through
   ``u_peer`` into the trigger queue (``entry_time_q``) at -0.857 ns, with 1,314
   failing endpoints. After it, no endpoint fails at either corner. The worst
@@ -503,6 +528,153 @@ path starts at a register.
   at +0.846 ns, each carrying the 5 ns input or output delay. Register to register the worst is +3.958 ns.
 * Stream: ``m_axis_tready`` into the capture register ``ram_sample_s5`` at
   5.651 ns. No path from ``m_axis_tready`` reaches an SRAM macro pin.
+
+Discriminator area
+~~~~~~~~~~~~~~~~~~
+
+The specification gives the discriminator a budget of 20,000 cells per tone,
+counted by ``make synth SYN_VARIANT=t1_eqr_discriminator EQR_TOP=eqr_discriminator
+EQR_NUM_TONES=1`` with the flow options above (hierarchical synthesis,
+``SYNTH_ARGS = -noabc``, multipliers Booth-encoded by ``syn/canonicalize.tcl``,
+Kogge-Stone adders and ABC's speed script). The one-tone run counts, besides
+the lane, 833 cells of the ``eqr_discriminator`` level. They buffer the
+constant outputs, 728 bits of the seven absent tones and 102 bits of the error
+increments that the discriminator never raises, and only the latter remain in
+the eight-tone build. The run reported 29,571 cells, so the budget is still
+missed.
+
+Each change was measured with the same run under its own variant name:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Cells
+     - Setup slow (ns)
+     - Setup fast (ns)
+   * - RTL before the area work
+     - 43,868
+     - 0.394
+     - 4.541
+   * - Row sign bits inverted instead of extended, radius squares as one tree
+       of AND terms with only their sum registered, no enables on the stage
+       registers, rotation biases taken from the digit registers
+     - 30,161
+     - 1.074
+     - 4.851
+   * - The above with the Booth rows formed in the lane instead of in
+       ``eqr_booth_rows`` (not kept)
+     - 34,698
+     - 0.417
+     - 4.543
+   * - The above with the margin tests as one carry chain each
+     - 32,650
+     - 0.003
+     - 4.358
+   * - The above with ``ABC_AREA = 1`` (flow option, not kept)
+     - 31,649
+     - 2.128
+     - 5.251
+   * - The first change with the margin tests as one carry chain each, the
+       present RTL
+     - 29,571
+     - 1.068
+     - 4.833
+   * - The present RTL without the registered calibration copy (not kept)
+     - 29,986
+     - 0.081
+     - 4.418
+   * - The present RTL with ``ABC_AREA = 1`` (flow option, not kept)
+     - 30,983
+     - 3.209
+     - 5.702
+
+In every run the worst setup path starts at the unit input ``cfg_disc_i``
+with its 5 ns input delay. It is the shift into the stage-9 rounding, except
+without the calibration copy, where it is a boundary coefficient into
+``distance_s11``. Register to register, every stage of the final run has more
+than 4.9 ns of slack at the slow corner (listed with the worst paths above),
+but neither lever of the flow turns that slack into fewer cells: ABC's area
+script maps to smaller cells but more of them. Without the calibration copy,
+the lane saves 252 registers but the unit-run paths from ``cfg_disc_i`` need
+faster logic, and the run has 415 cells more, so the copy stays. Formed in the
+lane, the Booth rows share ABC's mapping with the adder trees, and the lane
+gained about 8,000 buffers, so the rows stay in ``eqr_booth_rows``.
+
+The breakdown below splits one tone by function, before and after. The
+encoders, the Booth rows and the lane are modules of their own, and their
+cells come from the flow's report. The lane's functions were split by a Yosys
+script that repeats the flow's steps on the run's canonical netlist up to
+technology mapping and assigns each register group, with its input cone up to
+the previous registers, to one function. These counts are two-input gates and
+registers before mapping. They show the share of each function, but ABC's
+mapping adds its buffers unevenly: before the area work it turned 22,414
+gates of the lane into 32,531 cells, and after it 17,805 gates into 18,234.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Before
+     - After
+   * - Booth encoders of the calibration, 8 modules (cells)
+     - 360
+     - 360
+   * - Booth rows of the rotation, 4 modules (cells)
+     - 3,916
+     - 3,916
+   * - Booth rows of the boundaries, 6 modules (cells)
+     - 6,228
+     - 6,228
+   * - Lane (cells)
+     - 32,531
+     - 18,234
+   * - Port buffers of ``eqr_discriminator`` (cells)
+     - 833
+     - 833
+   * - Total (cells)
+     - 43,868
+     - 29,571
+   * - In the lane: stage-9 rounding, saturation and centring (gates)
+     - 1,926
+     - 1,926
+   * - In the lane: IQ rounding and the stage-9 carried fields (gates)
+     - 226
+     - 226
+   * - In the lane: calibration copy, digits and biases or offsets (gates)
+     - 749
+     - 260
+   * - In the lane: rotation trees, final adders, clip, copies of u and v
+       (gates)
+     - 4,583
+     - 4,115
+   * - In the lane: boundary trees and final adders (gates)
+     - 7,251
+     - 6,540
+   * - In the lane: radius squares and their registers (gates)
+     - 4,764
+     - 2,850
+   * - In the lane: radius compare (gates)
+     - 482
+     - 244
+   * - In the lane: margin tests, region, confidence and result register
+       (gates)
+     - 2,293
+     - 1,504
+   * - In the lane: carried fields of stages 10 and 11 (gates)
+     - 137
+     - 137
+
+Of the 797 registers of the lane after the work, 252 are the calibration copy
+(192 Booth digit bits and 60 offset bits), 120 are the copies of u and v
+(synthesis merges the copy for the squares with one of the three boundary
+copies), 205 carry the result identity, the integrated IQ and the valid bit
+through stages 9 to 11, and the rest hold x, y, the distances, the sum of
+squares and the result. The products (encoders, rows, trees and final adders,
+with the squares) take about 24,000 of the 29,571 cells, so the budget cannot
+be met by trimming registers. The change of
+arithmetic that would meet it is proposed in the specification, under
+Discrimination.
 
 Netlist test
 ~~~~~~~~~~~~
