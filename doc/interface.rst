@@ -488,6 +488,87 @@ The reference model computes z to s12 and the radius test in double precision
 from the same S. The state of the design must equal the model's on every
 result whose model margin is at least ``guard``.
 
+Proposed discriminator arithmetic
+"""""""""""""""""""""""""""""""""
+
+This subsection proposes a change to the arithmetic above, to bring the
+discriminator within its area budget of 20,000 cells per tone. It is not
+implemented. The RTL, the reference model and the register map follow the
+arithmetic above until the change is reviewed and the model has been changed.
+
+The rotation is linear, and the radius test does not depend on the direction
+of (u, v), so neither needs a stage of its own. Without rounding,
+``(a * u + b * v) / 2^15 = (p * x + q * y) / 2^14`` with
+
+.. code-block:: text
+
+   p = (a * rot_re + b * rot_im) / 2^15
+   q = (b * rot_re - a * rot_im) / 2^15
+
+and ``u * u + v * v = (rot_re^2 + rot_im^2) / 2^28 * (x * x + y * y)``. The
+proposed discriminator takes ``p`` and ``q`` from the calibration, rounded to
+16-bit signed Q2.14, and computes:
+
+.. code-block:: text
+
+   z   = sat(rnd(S, shift), 18)         per component, shift 0 .. 63
+   x   = z.re - centre_i,  y = z.im - centre_q
+   s01 = rnd(p01 * x + q01 * y, 14) + e01
+   s02 = rnd(p02 * x + q02 * y, 14) + e02
+   s12 = rnd(p12 * x + q12 * y, 14) + e12
+
+With unit normals, ``|p|`` and ``|q|`` are at most the magnitude of the
+rotation, so every calibration whose rotation and scale has a magnitude below
+2 maps onto the new coefficients. The sum ``p * x + q * y`` is below 2^34 in
+magnitude and s stays within 22 bits. ``x * x + y * y > radius2`` sets
+OUTLIER, with the radius now in units of z (the calibration multiplies the
+radius squared by ``2^28 / (rot_re^2 + rot_im^2)``). The sum of squares is
+below 2^37. Only clipping in z sets SATURATED, because nothing after z clips.
+The state table, the margin, the levels and the confidence code do not
+change.
+
+The reference model computes s from x and y in both of its paths. Its
+double-precision path keeps x and y unrounded, so the fixed-point distance
+differs from it by at most ``(|p| + |q|) / 2^15 + 0.5`` (half an LSB of x and
+y through the coefficients, and the final rounding), against the two chained
+roundings of u, v and s above.
+
+The register map changes for the combined coefficients:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x18
+     - ROT
+     - reserved, reads 0
+   * - 0x1C, 0x24, 0x2C
+     - PQ01, PQ02, PQ12
+     - [15:0] p, [31:16] q
+
+The discriminator keeps its four stages, so the feedback latency does not
+change. The stages are:
+
+* rounding and centring,
+* the three boundaries and the sum of squares, each one adder tree,
+* the nine margin tests, the region and the radius compare,
+* confidence and flags into the result register.
+
+The rotation stage goes with
+its four products, two adder trees, two final adders, the clip of u and v, the
+four registered copies of u and v and the rotation's Booth digits. In the
+one-tone run of the present RTL (``make synth SYN_VARIANT=t1_eqr_discriminator
+EQR_TOP=eqr_discriminator EQR_NUM_TONES=1``, 29,571 cells) these take 3,916
+cells of Booth rows, 90 of encoders and about 4,100 in the lane (counted
+before technology mapping), about 8,100 in all. Each of the six boundary
+products shrinks from 8 Booth rows of 21 bits to 8 rows of 20 bits, and the
+squares from 20 to 19 bits, about 900 cells together. The estimate is about
+20,500 cells, at the budget with no margin. Coefficients of 14 bits (Q2.12,
+7 Booth digits) would take about 1,500 more cells off the boundary stage, at
+a quarter of the present coefficient resolution.
+
 Readout windows
 ---------------
 
