@@ -17,9 +17,7 @@ defines = $$(echo $$b | awk -F_ '{printf "$(1)EQR_NUM_TONES=%s $(1)EQR_MAX_WINDO
 # Side-by-side jobs of lint, elab, the unit tests and the proofs
 JOBS ?= $(shell nproc)
 
-# Files that Verible does not check yet, because other changes to them are still open
-FORMAT_LATER := rtl/eqr_pkg.sv
-FORMAT_FILES := $(filter-out $(FORMAT_LATER),$(sort $(wildcard rtl/*.sv rtl/sva/*.sv)))
+FORMAT_FILES := $(sort $(wildcard rtl/*.sv rtl/sva/*.sv))
 
 .PHONY: all lint lint-format lint-verilator lint-slang test unit-test elab mutants clean
 
@@ -41,7 +39,7 @@ lint-format:
 	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "lint: $$file is not formatted"; failed=1; }; \
 	done; \
 	[ $$failed -eq 0 ] || exit 1
-	@echo "lint: $(words $(FORMAT_FILES)) files formatted, $(FORMAT_LATER) to be formatted later"
+	@echo "lint: $(words $(FORMAT_FILES)) files formatted"
 
 lint-verilator:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $(addprefix lint-verilator-,$(BUILDS)) \

@@ -413,41 +413,6 @@ within a table bin, and the third needs rounding errors that align over all
 four lanes and every window cycle, so measured deviations are well below the
 bound.
 
-Proposed slope format
-^^^^^^^^^^^^^^^^^^^^^
-
-This change is proposed for review. Neither the RTL nor the reference model
-implements it yet, and the formats above stay in force until both do. It
-narrows the first-order correction of the NCO, one of the two largest parts of
-the NCO with the tables, and keeps T, the 20-bit output and every format after
-the NCO:
-
-.. code-block:: text
-
-   G[a] = round(2^12 * k * sin(theta[a]) * pi / 4)   0 <= G[a] <= 3217
-   dt   = rnd(d, 10)                                 -2048 .. 2048
-   s1   = T[a]       + rnd(G[255 - a] * dt, 10)
-   c1   = T[255 - a] - rnd(G[a] * dt, 10)
-
-The slope product becomes 13 x 13 bits (seven Booth digits and 14-bit rows)
-instead of 17 x 15 bits (eight digits and 18-bit rows), and a table entry
-34 bits instead of 38. Per component and at 2^-21, the NCO rounding term
-becomes half an LSB each for T and the rounding of the product,
-0.5 x 2048 / 1024 = 1.00 LSB for G and 3217 x 0.5 / 1024 = 1.57 LSB for dt,
-3.57 LSB in all, plus half an LSB at 2^-19:
-
-.. code-block:: text
-
-   per component   3.57 x 2^-21 + 0.5 x 2^-19 = 2.66e-6
-   output          4 x 4 x 8192 x 2.66e-6     = 0.35 LSB   (0.22 now)
-   total           0.22 + 0.35 + 0.71 + 0.13  = 1.41 LSB before the output rounding
-   with rounding   1.41 + 0.5                 = 1.91 LSB, within 2 LSB
-
-The margin to the 2 LSB target falls from 0.23 to 0.09 LSB. The added error of
-the sine and cosine is at most 2.1 x 2^-21 of full scale, about -120 dB, so
-the 80 dB spur target is unaffected. The change needs the table generator,
-the NCO unit test model and the C reference model to follow before the RTL.
-
 Early decision
 ^^^^^^^^^^^^^^
 
@@ -522,87 +487,6 @@ partial sum in the same way as a full result.
 The reference model computes z to s12 and the radius test in double precision
 from the same S. The state of the design must equal the model's on every
 result whose model margin is at least ``guard``.
-
-Proposed discriminator arithmetic
-"""""""""""""""""""""""""""""""""
-
-This subsection proposes a change to the arithmetic above, to bring the
-discriminator within its area budget of 20,000 cells per tone. It is not
-implemented. The RTL, the reference model and the register map follow the
-arithmetic above until the change is reviewed and the model has been changed.
-
-The rotation is linear, and the radius test does not depend on the direction
-of (u, v), so neither needs a stage of its own. Without rounding,
-``(a * u + b * v) / 2^15 = (p * x + q * y) / 2^14`` with
-
-.. code-block:: text
-
-   p = (a * rot_re + b * rot_im) / 2^15
-   q = (b * rot_re - a * rot_im) / 2^15
-
-and ``u * u + v * v = (rot_re^2 + rot_im^2) / 2^28 * (x * x + y * y)``. The
-proposed discriminator takes ``p`` and ``q`` from the calibration, rounded to
-16-bit signed Q2.14, and computes:
-
-.. code-block:: text
-
-   z   = sat(rnd(S, shift), 18)         per component, shift 0 .. 63
-   x   = z.re - centre_i,  y = z.im - centre_q
-   s01 = rnd(p01 * x + q01 * y, 14) + e01
-   s02 = rnd(p02 * x + q02 * y, 14) + e02
-   s12 = rnd(p12 * x + q12 * y, 14) + e12
-
-With unit normals, ``|p|`` and ``|q|`` are at most the magnitude of the
-rotation, so every calibration whose rotation and scale has a magnitude below
-2 maps onto the new coefficients. The sum ``p * x + q * y`` is below 2^34 in
-magnitude and s stays within 22 bits. ``x * x + y * y > radius2`` sets
-OUTLIER, with the radius now in units of z (the calibration multiplies the
-radius squared by ``2^28 / (rot_re^2 + rot_im^2)``). The sum of squares is
-below 2^37. Only clipping in z sets SATURATED, because nothing after z clips.
-The state table, the margin, the levels and the confidence code do not
-change.
-
-The reference model computes s from x and y in both of its paths. Its
-double-precision path keeps x and y unrounded, so the fixed-point distance
-differs from it by at most ``(|p| + |q|) / 2^15 + 0.5`` (half an LSB of x and
-y through the coefficients, and the final rounding), against the two chained
-roundings of u, v and s above.
-
-The register map changes for the combined coefficients:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Fields
-   * - 0x18
-     - ROT
-     - reserved, reads 0
-   * - 0x1C, 0x24, 0x2C
-     - PQ01, PQ02, PQ12
-     - [15:0] p, [31:16] q
-
-The discriminator keeps its four stages, so the feedback latency does not
-change. The stages are:
-
-* rounding and centring,
-* the three boundaries and the sum of squares, each one adder tree,
-* the nine margin tests, the region and the radius compare,
-* confidence and flags into the result register.
-
-The rotation stage goes with
-its four products, two adder trees, two final adders, the clip of u and v, the
-four registered copies of u and v and the rotation's Booth digits. In the
-one-tone run of the present RTL (``make synth SYN_VARIANT=t1_eqr_discriminator
-EQR_TOP=eqr_discriminator EQR_NUM_TONES=1``, 29,571 cells) these take 3,916
-cells of Booth rows, 90 of encoders and about 4,100 in the lane (counted
-before technology mapping), about 8,100 in all. Each of the six boundary
-products shrinks from 8 Booth rows of 21 bits to 8 rows of 20 bits, and the
-squares from 20 to 19 bits, about 900 cells together. The estimate is about
-20,500 cells, at the budget with no margin. Coefficients of 14 bits (Q2.12,
-7 Booth digits) would take about 1,500 more cells off the boundary stage, at
-a quarter of the present coefficient resolution.
 
 Readout windows
 ---------------

@@ -571,9 +571,7 @@ run fails its target.
    * - ``make lint``
      - The Verible format check (``verible-verilog-format --verify``) of every
        file in ``rtl/`` and ``rtl/sva/``, and Verilator ``-Wall`` without and
-       with the bound checkers and slang on each of the five builds. The check
-       lists ``rtl/eqr_pkg.sv`` and ``rtl/eqr_top.sv`` as to be formatted
-       later, and skips them until then.
+       with the bound checkers and slang on each of the five builds
    * - ``make test``
      - The model test and the NCO, integrator and sequencer unit tests side by
        side, then ``make tb-suite`` (the default build's suite with coverage

@@ -323,7 +323,7 @@ module eqr_acq_front
     logic [LOW_SUM_W-1:0] low_sum;
     logic [LOW_SUM_W-1:0] carry;
     low_sum = LOW_SUM_W'(first) + LOW_SUM_W'(second) + LOW_HALF;
-    carry = low_sum >> ROUND_SHIFT;
+    carry   = low_sum >> ROUND_SHIFT;
     return pair_t'(carry);
   endfunction
 
