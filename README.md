@@ -26,7 +26,9 @@ shadow calibration banks.
   back at full rate.
 - Stateless, phase-coherent 20-bit NCO per tone (phase from the timestamp,
   256-entry quarter-wave table with a slope table for the first-order
-  correction) and an exact four-lane mix rounded once per window cycle.
+  correction) and an exact four-lane mix with three products per lane, whose
+  sample pre-add the front forms once for all tones, rounded once per window
+  cycle.
 - Per-tone kernel and threshold tables of MAX_WINDOW entries in two banks,
   exact accumulation and sequential early decision on the primary axis. The
   integrated IQ has 8 LSB per ADC LSB of constant input and stays within 2 LSB
@@ -39,12 +41,15 @@ shadow calibration banks.
   trigger leaves 15 cycles after a window's last sample. The program memory's
   output is registered before decode, and a TRIG at RTIME + 3 after a WAIT and
   its BRANCH is met however soon the result arrives.
-- Result link with CRC-8, sequence numbers, loss marks and an 8-deep receive
-  queue per peer.
+- Result link with CRC-8, sequence numbers, loss marks, an 8-deep receive
+  queue per peer and a calibrated delay of 0 to 7 cycles per port, which the
+  arrival times and the frames ignored after a timebase jump count.
 - Record builder in shot and tone order with a 256-beat record FIFO guarded by
   credits, so a record is never dropped; raw capture of one window at a time,
   dropped whole and counted when the buffer is busy.
 - Thirteen saturating error counters and an interrupt with status and enable.
+  A register read returns every field as it stood in the read's setup phase,
+  and the specification gives the first read that sees each change.
 
 The specification is `doc/interface.rst`. The pipeline and unit interfaces are
 described in `doc/microarchitecture.rst`, the tests in `doc/verification.rst`
@@ -69,11 +74,12 @@ make lint test elab
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build and each range end |
-| `make test` | the model's known-answer test, the NCO, integrator and sequencer unit tests, and the top-level suite on the default build and each range end |
+| `make lint` | the Verible format check of every RTL file, and Verilator `-Wall` and slang on the default build and each range end |
+| `make test` | the model's known-answer test, the NCO, integrator and sequencer unit tests, and the top-level suite on the default build (with coverage) and each range end, side by side |
 | `make elab` | Yosys elaboration of each build, rejecting latches, loops, undriven and multiply driven nets |
-| `make coverage` | line, branch and cover-point coverage of the top-level suite |
+| `make coverage` | line, branch and cover-point coverage, read from the default build's run of `make test` |
 | `make formal` | SymbiYosys proofs at small sizes |
+| `make window-equiv` | the window queue against its form before the fanout rework, by induction (outside CI) |
 | `make mutants` | the mutants of `dv/mutants/mutants.tsv` marked for CI |
 | `make synth`, `make pnr` | OpenROAD flow synthesis and timing, and layout unit by unit (outside CI) |
 | `make netlist-test` | the laid-out units' netlists from X in Icarus, and one top-level scenario with each netlist in place of its RTL (outside CI, after `make pnr`) |
