@@ -551,8 +551,8 @@ own check, and against the whole top-level suite, as follows::
        reset, after a flush with the head in slot 1 that keeps one window.
        The 97 scenarios of the suite before the window flush scenarios pass
        with the fault in place (``make tb-test`` at NUM_TONES 2, MAX_WINDOW
-       64 and NUM_PEERS 1). Of the window flush scenarios, run at the default
-       build on a copy with the fault, ``window_flush_open``,
+       64 and NUM_PEERS 1). Of the window flush scenarios, run on a copy with
+       the fault, ``window_flush_open``,
        ``window_flush_close``, ``window_flush_arm``, ``window_flush_jump``
        and ``window_flush_collision`` fail. The first to fail is
        ``window_flush_open``: three windows are queued with the head off
