@@ -1021,9 +1021,11 @@ registers with nonblocking assignments.
      - passed, 10,733 checks
      - ``registers`` and ``access_after_reset`` passed
 
-Every netlist in this table is the synthesis of the released RTL in its
-unit's layout run of the default build. The stream's RTL has not changed since
-its layout run.
+Every netlist in this table is the synthesis of the RTL in its unit's layout
+run of the default build. The stream's and the sequencer's RTL have not
+changed since. The link's and the host's rows are for their RTL before the
+per-port link delay, the PEER_DELAY register and the host's read timing, and
+their netlist testbenches do not yet drive or check the delay port.
 
 Proposed format changes
 -----------------------
