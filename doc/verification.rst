@@ -509,13 +509,45 @@ size, because the scoreboard checks records and capture beats in two separate
 queues and never their order on the stream. It needs a scenario that has a
 record and a capture packet wait together and checks which leaves first.
 
-M39 changes the sign of lane 0 in the sum carried to the next window cycle.
+M39, before its line was removed, changed the sign of lane 0 in the sum
+carried to the next window cycle.
 The carried lanes are those at and above a window's first lane when that lane
 is not 0, so lane 0 is never carried and its mask bit is always clear. The
 fault is therefore believed equivalent, but the proof needs the front's mask
 logic together with the mixer, and the equivalence mode of
 ``scripts/mutants.py`` proves one module with free inputs. It has not been
 proved.
+
+The demodulator and discriminator area work then removed the lines of M32,
+M39, M37 and M40, which left the table (``scripts/mutants.py prune``), and
+``scripts/mutants.py refill --count 38`` drew four data rows in their place.
+The table was committed before they ran, and each was run at NUM_TONES 2,
+MAX_WINDOW 64 and NUM_PEERS 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Test
+     - Outcome
+   * - M41
+     - ``eqr_booth_rows.sv``, inversion of a negative row
+     - ``tb:eight_tones``
+     - killed
+   * - M42
+     - ``eqr_nco.sv``, rounding of the bin offset dt
+     - ``nco-test``
+     - survived ``tb:eight_tones``, killed by ``nco-test``, which checks the
+       NCO bit for bit
+   * - M43
+     - ``eqr_disc_lane.sv``, sign of u squared in the radius sum
+     - ``tb:eight_tones``
+     - killed
+   * - M44
+     - ``eqr_disc_lane.sv``, inverted sign bit of a rotation row
+     - ``tb:eight_tones``
+     - killed
 
 Rows marked ``yes`` in the ``ci`` column are the killed rows, and ``make
 mutants`` runs them in CI.

@@ -218,6 +218,7 @@ module eqr_link_sva
       logic         [        TS_W-1:0] model_port_time_q;
       peer_delay_t                     model_port_delay_q;
       logic         [        TS_W-1:0] model_arrival;
+      logic         [        TS_W-1:0] port_arrival;
       logic         [JUMP_HISTORY-1:0] model_ignore_reach;
       logic                            model_history_ignore;
       logic                            model_ignore;
@@ -244,6 +245,10 @@ module eqr_link_sva
       assign model_history_ignore = (jump_history_q & model_ignore_reach) != '0;
       assign model_ignore = jump_mark || model_history_ignore;
       assign model_arrival = arrival_time(model_port_time_q, model_port_delay_q);
+
+      // Take the arrival of the frame on the port now, outside the property, because a function
+      // call inside a property with $past arguments is a side effect to coverage builds
+      assign port_arrival = arrival_time(ts, delay[p]);
 
       assign model_taken = model_port_valid_q && peer_en[p] && !model_ignore;
       assign model_good = model_taken && (model_port_frame_q[7:0] == crc8(
@@ -319,8 +324,8 @@ module eqr_link_sva
         frame_good && peer_en[p] ##1 peer_en[p] && !model_ignore && (rxq_count[p] == '0)
           |=> head[p].valid && (head[p].seq == $past(
           rx_data[p][FRAME_W-1:FRAME_W-LINKSEQ_W], 2
-      )) && (head[p].arrival == arrival_time(
-          $past(ts, 2), $past(delay[p], 2)
+      )) && (head[p].arrival == $past(
+          port_arrival, 2
       )));
 
       head_valid_as_occupancy :
