@@ -218,7 +218,11 @@ module eqr_link_sva
       logic         [        TS_W-1:0] model_port_time_q;
       peer_delay_t                     model_port_delay_q;
       logic         [        TS_W-1:0] model_arrival;
-      logic         [        TS_W-1:0] port_arrival;
+      logic         [        TS_W-1:0] port_time_d1_q;
+      logic         [        TS_W-1:0] port_time_d2_q;
+      peer_delay_t                     port_delay_d1_q;
+      peer_delay_t                     port_delay_d2_q;
+      logic         [        TS_W-1:0] port_arrival_d2;
       logic         [JUMP_HISTORY-1:0] model_ignore_reach;
       logic                            model_history_ignore;
       logic                            model_ignore;
@@ -246,9 +250,16 @@ module eqr_link_sva
       assign model_ignore = jump_mark || model_history_ignore;
       assign model_arrival = arrival_time(model_port_time_q, model_port_delay_q);
 
-      // Take the arrival of the frame on the port now, outside the property, because a function
-      // call inside a property with $past arguments is a side effect to coverage builds
-      assign port_arrival = arrival_time(ts, delay[p]);
+      // Keep the port time and delay of two cycles back in registers, because a function call
+      // on $past values inside a property is a side effect to coverage builds
+      always_ff @(posedge clk) begin
+        port_time_d1_q  <= ts;
+        port_time_d2_q  <= port_time_d1_q;
+        port_delay_d1_q <= delay[p];
+        port_delay_d2_q <= port_delay_d1_q;
+      end
+
+      assign port_arrival_d2 = arrival_time(port_time_d2_q, port_delay_d2_q);
 
       assign model_taken = model_port_valid_q && peer_en[p] && !model_ignore;
       assign model_good = model_taken && (model_port_frame_q[7:0] == crc8(
@@ -324,9 +335,7 @@ module eqr_link_sva
         frame_good && peer_en[p] ##1 peer_en[p] && !model_ignore && (rxq_count[p] == '0)
           |=> head[p].valid && (head[p].seq == $past(
           rx_data[p][FRAME_W-1:FRAME_W-LINKSEQ_W], 2
-      )) && (head[p].arrival == $past(
-          port_arrival, 2
-      )));
+      )) && (head[p].arrival == port_arrival_d2));
 
       head_valid_as_occupancy :
       assert property (@(posedge clk) disable iff (!checking_q)
