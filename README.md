@@ -109,8 +109,15 @@ scripts with the IHP SG13G2 PDK.
 | Fault mix, 2,000 shots on eight tones | no hang, no lost or duplicated record, no unflagged mismatch | none of these | `make tb-test` (`fault_mix`) |
 | Line and branch coverage of the RTL, default build | 90% | 99.9% of lines (1,615 of 1,616), 98.9% of branches (602 of 609), 18 of 18 cover points | `make coverage` |
 | Proofs at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 | pass | `link_rxq`, `seq_results`, `seq_wait` and `stream_records` with its four helper groups unbounded, `stream_records_reach` covers reached | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py` |
-| Full default build synthesized | completes in about an hour | 1,695,666 cells and 23 SRAM macros, 46 minutes in Yosys | `make synth` |
+| Mutants, 38 rows in every unit, half in control logic | every row killed or proved equivalent, at most two waived | 34 killed, 1 proved equivalent, 2 waived, 1 surviving (M34), missed | `make mutants`, `scripts/mutants.py` |
+| Planted flush-restore fault of the window queue (a deliberate test bug, applied to a copy) | caught | caught by `window_flush_open`, `_close`, `_arm`, `_jump` and `_collision` and by the equivalence proof | `scripts/mutants.py --table dv/mutants/planted.tsv run` |
+| Window queue against its form before the fanout rework | equivalent | proved by 1-induction with no depth bound at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 (119 s) | `make window-equiv` |
+| Peer frames from J - 4 to J + 6 + D around a timebase jump, port delays 7 and 7, 0 and 0, 1 and 6, and a WAIT on a peer at delay 7 | model and design agree | agree | `make tb-test` (`link_delay_jump_max`, `link_delay_jump_zero`, `link_delay_jump_skew`, `link_delay_earliest`, `link_delay_aborted_send`, `link_delay_write`) |
+| STATUS and IRQ_STATUS reads on every access after START, STOP, SWAP and a W1C | as the specification's read timing | as specified | `make tb-test` (`status_read_timing`) |
+| Demodulator (NCO and mixer), one tone | at most 70,000 cells per tone | 89,950 cells (134,159 before), setup +2.262 ns slow and +5.316 ns fast before placement with 5 ns on every port, missed | `make synth SYN_VARIANT=t1_split EQR_TOP=eqr_demod EQR_NUM_TONES=1` |
+| Discriminator, one tone | at most 20,000 cells per tone | 29,571 cells (43,868 before), setup +1.068 ns slow and +4.833 ns fast before placement with 5 ns on every port, missed | `make synth SYN_VARIANT=t1_eqr_discriminator EQR_TOP=eqr_discriminator EQR_NUM_TONES=1` |
+| Timing of `eqr_link` with the port delays before placement, default build, 80 MHz | no negative slack | 15,240 cells, setup +3.039 ns slow and +5.649 ns fast with 5 ns on every port (all worst paths from `acq_link_tb_jump_i`), hold +0.066 ns slow and -0.086 ns fast before hold repair | `make synth SYN_VARIANT=link EQR_TOP=eqr_link` |
+| Full default build synthesized, RTL before the lane copies and the area work | completes in about an hour, at most 1,000,000 cells | 1,695,666 cells and 23 SRAM macros, 46 minutes in Yosys | `make synth` |
 | Timing of the full build before placement, 80 MHz | no negative slack | setup -7.732 ns slow (3,903 endpoints: 2,592 mixer products, 1,311 trigger queue entries from `ts_i`) and +3.922 ns fast, before the per-tone lane copies; hold -0.728 ns slow and -0.273 ns fast before hold repair | `make synth` |
 | `m_axis_tready` slack at the slow corner, with its input delay | not negative | +5.611 ns in the full build, and no path to an SRAM pin | `make synth` |
 | Timing of `eqr_sequencer` before placement, default build, 80 MHz, with 5 ns input and output delays | no negative slack | setup +0.172 ns slow (program memory read data to `seq_host_prog_rdata_o`), 0 failing endpoints at either corner, +3.958 ns register to register; hold -0.508 ns slow and -0.086 ns fast before hold repair | `make synth SYN_VARIANT=seq EQR_TOP=eqr_sequencer` |
@@ -123,79 +130,90 @@ Synthesis figures per unit and the multiplier list are in
 
 ## Known issues
 
-The block is short of release 1.0 on timing closure and layout, as the
-first and third items say. No data corruption or hang is known, and no test
-fails outside this list.
+The block is short of release 1.0 on area, timing closure and layout, as the
+first four items say. No data corruption or hang is known, and no test fails
+outside this list.
 
-- The full build does not meet setup at the slow corner before placement.
-  In `make synth` the worst slack is -7.732 ns, on 3,903 endpoints, all from
-  the front's stage-4 sample registers into the mixer products of the eight
-  tones, because each sample bit drove 459 product inputs with no buffering.
-  The front now registers one copy of the samples and of the product load
-  flags per tone (see the demodulator section of
-  `doc/microarchitecture.rst`), but the full build has not been synthesized
-  again since, so the figure above is from before that change. The other
-  miss in that run is the sequencer's trigger queue from the top-level input
-  `ts_i`, at -0.442 ns on 1,311 endpoints with the port's 5 ns input delay.
-  These were the second attempt at the mixer paths and the first at `ts_i`.
-- The block is far above the size estimate of the Eder-QRS architecture,
-  section Budgets: 1,695,666 cells in the full build, of which the
-  demodulator (NCO and mixer) takes 1,104,315 and the discriminator 314,549
-  (`make synth`).
-- Layout runs unit by unit, and the released RTL has no completed layout.
-  The link figures above come from its layout before the link learned to
-  ignore peer frames for four cycles after a timebase jump. Its layout with
-  that change and the released stream (8-entry result queues, with the extra
-  hold uncertainty at the SRAM clock pins) were still in detailed routing when
-  these figures were taken, the stream with 24 violations left after 19 of its
-  final repair passes. The host's first layout was stopped in detailed
-  routing with about 22,000 violations left after its third pass. After
-  global routing the worst setup slack was +1.03 ns (link), +0.96 ns (stream,
-  with hold repaired to the 0.2 ns margin) and +0.18 ns (host). The layout of
-  the sequencer with its reworked trigger queue was stopped in global
-  placement, and its previous layout, before the rework, was stopped after
-  clock tree synthesis at about -4.3 ns setup. The front, demodulator,
-  integrator and discriminator have not been laid out. The stream's second
-  layout, with 4-entry queues, is its best completed one: no DRC violation,
-  setup met, hold missed by 0.055 ns slow and 0.049 ns fast at the capture
-  SRAM data pins.
-- The netlist test covers the link, sequencer and host netlists of the
-  released RTL, synthesized in their layout runs, and the stream netlist of
-  its layout run, whose RTL has not changed since.
-- The mutant table has 13 of its 30 rows in the front and none in the link
-  or the stream. Rows leave only when their line is gone, and none did.
+- The demodulator and the discriminator are over their area budgets in the
+  Eder-QRS architecture, section Budgets, after two attempts each. At one
+  tone the demodulator is 89,950 cells against 70,000 per tone
+  (`make synth SYN_VARIANT=t1_split EQR_TOP=eqr_demod EQR_NUM_TONES=1`),
+  down from 134,159: mixer products 35,084, NCO slope correction 17,764, NCO
+  tables 15,056, stage-6 sums 8,721, NCO phase 7,104, quadrant and pre-adds
+  3,944. The discriminator is 29,571 cells against 20,000 per tone
+  (`make synth SYN_VARIANT=t1_eqr_discriminator EQR_TOP=eqr_discriminator
+  EQR_NUM_TONES=1`), down from 43,868, of which its products take about
+  24,000. The breakdowns and every run are in `doc/microarchitecture.rst`,
+  sections Demodulator area and Discriminator area. Two format changes that
+  would cut further are written up there under Proposed format changes: the
+  NCO slope format has been reviewed, the discriminator arithmetic has not,
+  and neither is in the model or the RTL.
+- The full default build has not been synthesized since the per-tone lane
+  copies, the three-product mix and the discriminator area work, so its only
+  figures (1,695,666 cells, setup -7.732 ns slow on the mixer products and on
+  the trigger queue from `ts_i`) describe older RTL. The 1,000,000-cell
+  budget of the full build is therefore unmeasured.
+- Layout runs unit by unit, and no unit of the current RTL has a completed
+  layout with sign-off timing. This landing started two layouts at its start,
+  on the RTL and port budgets of that moment (5 ns on every unit port):
+  STREAM_ITEM The sequencer's was stopped after 2 h 58 min in its first
+  detailed routing pass (22,845 violations at 80%) to free the machine for CI.
+  After global routing it had setup -1.66 ns against 5 ns output delays, and
+  -1.53 ns on `seq_host_next_shot_o` when timed against the current budgets,
+  which its placement did not see. The host, with its die now sized for its
+  pins, and the link with its port delays were not laid out, nor were the
+  front, integrator, demodulator and discriminator. The best completed
+  layouts are from earlier RTL: the link before the jump window change (no
+  DRC violation, setup and hold met) and the stream with 4-entry result
+  queues (hold missed by 0.055 ns slow and 0.049 ns fast at the capture SRAM
+  data pins).
+- The sequencer's MEASURE outputs to the front and the stream depend on the
+  LATE compare of the top-level input `ts_i`, which has the top's 5 ns input
+  delay, and pass combinationally through the sequencer. The unit port
+  budgets in `syn/constraints.sdc` give this path its share of the cycle, and
+  against them the sequencer's stopped layout was at -0.17 ns on
+  `seq_stream_armed_o` after global routing.
+- `window_flush_jump_stall` fails and is listed in `TB_KNOWN_FAILING`. A
+  fifth MEASURE stalls on the full window queue when a timebase jump retires
+  the four windows in it. The model lets it take a freed entry in the second
+  cycle after the jump and expects a TIMEBASE null record, while the design
+  does not execute it, so the shot has no id and later records are
+  numbered one lower. The interface specification gives no cycle in which
+  retired windows leave the queue relative to a stalled MEASURE, so neither
+  side is known to be wrong. No record is lost: the MEASURE that never
+  executes arms nothing.
+- Mutant M34 (`eqr_stream.sv`, the record and capture grant) survives every
+  scenario. The testbench checks records and capture beats in separate
+  queues and never their order on the stream, although the interface
+  specification sends a waiting record first.
+- The testbench compares `irq_o` with a margin of 3 cycles, so a change of
+  one cycle in its timing is not caught. A null window at the head that
+  leaves one cycle late after an abort or stop is not caught either, because
+  between the flush and the restart it changes only when records go out.
+- The link and host netlist testbenches (`make netlist-test`) do not drive or
+  check the new peer delay port, and the link and host netlists they were last
+  run on predate it.
 - The link's rule for frames around a timebase jump assumes that every peer
-  sees the jump in the same cycle as this block and that each `link_tx` port
-  is wired straight to a receive port (interface specification, section
-  Result link). With added link delay or skew, a frame of a shot that the
-  jump aborted can set the new sequence base unflagged.
+  sees the jump in the same cycle as this block and that each port's delay
+  in `PEER_DELAY` is set to the delay of its link (interface specification,
+  section Result link).
 - Times past 2^48 - 1 are not defined (interface specification, section Time
   and samples). The design compares trigger times as 49-bit sums and stores
   them in 48 bits, so a trigger scheduled across the wrap is accepted and
   leaves after the wrap, where the model aborts it LATE. No scenario crosses
   the wrap.
-- The window queue's head and flush logic was rewritten with registered
-  one-hot selects to cut its fanout. The suite and the mutant rows of the
-  front pass on it, and a random lockstep run against the previous form found
-  no difference, but a bounded equivalence check reached only depth 8 and a
-  fault planted in a copy of the flush restore was not found by that random
-  run.
-- Combinational unit outputs remain where the specification's cycles leave no
-  register: the program memory's read data to the host
-  (`seq_host_prog_rdata_o`, +0.172 ns before placement with the 5 ns output
-  delay of a unit run), the LATE decision from `ts_i` to the window and armed
-  outputs (+0.666 ns), and the host's swap command, which is gated by the
-  other units' busy inputs. At the top each of these paths ends in a
-  register of the next unit.
 - At eight tones the front's timestamp register drives about 263 loads in the
-  eight NCOs, and each corrected sample bit drives 110 to 165 Booth row pins.
-  Both are left to buffering.
-- The shared Booth modules stop short of placing their rows, because the
-  hierarchical synthesis keeps module boundaries. The discriminator is 3.3%
-  larger in cells than with the encoder written in place
-  (`make synth SYN_VARIANT=disc1 EQR_TOP=eqr_discriminator EQR_NUM_TONES=1`).
+  eight NCOs, and, as measured before the three-product mix, each corrected
+  sample bit drove 110 to 165 Booth row pins. Both are left to buffering.
+- The shared Booth row modules stop short of placing their rows, because the
+  hierarchical synthesis keeps module boundaries. Before the area work the
+  discriminator was 3.3% larger in cells than with the encoder written in
+  place (`make synth SYN_VARIANT=disc1 EQR_TOP=eqr_discriminator
+  EQR_NUM_TONES=1`).
 - The proofs run at two tones. At eight tones the record builder is checked
   by its bound checker in simulation only.
 - Verilator 5.052 does not check a consequent joined by `||` after a
   multi-cycle antecedent. The one property of that shape was rewritten, and
   no other property in `rtl/sva/` has it.
+- CI has not been run pinned to two cores, so its time on a two-core machine
+  is unknown.
