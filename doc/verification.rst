@@ -648,7 +648,11 @@ minutes on an 8-core machine, 37 of them in ``make lint test elab`` and 17 in
 machine that was shared with two layout runs and other builds (load average
 between 15 and 28), with fewer jobs than the default. Wall times are therefore
 several times longer than on an idle machine, and the CPU time (user and
-system) is given beside them. The whole of ``.ci/run`` was not run.
+system) is given beside them. A later ``.ci/run`` on a clean clone, with an
+empty HOME and one layout run beside it, took 21 minutes from its start to the
+end of the default build's suite (package install, lint, the unit tests, the
+coverage testbench build and the 110 scenarios). No run of the whole of
+``.ci/run`` has been timed to its end, and none pinned to two cores.
 
 .. list-table::
    :header-rows: 1

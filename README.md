@@ -156,7 +156,13 @@ outside this list.
 - Layout runs unit by unit, and no unit of the current RTL has a completed
   layout with sign-off timing. This landing started two layouts at its start,
   on the RTL and port budgets of that moment (5 ns on every unit port):
-  STREAM_ITEM The sequencer's was stopped after 2 h 58 min in its first
+  the stream's was stopped after 3 h 21 min in detailed routing, with 24
+  violations left after seven repair passes, as in its previous attempt. All
+  of them are Metal3 spacing faults between input pins on the die's east edge
+  (`disc_stream_result_s12_i`) and the VDD net of the power grid, so the pin
+  placement and the grid of `syn/pdn.tcl` collide there. After global routing
+  it had setup +0.96 ns and hold +0.10 ns with the 0.45 ns of extra hold
+  uncertainty at its SRAM clock pins. The sequencer's was stopped after 2 h 58 min in its first
   detailed routing pass (22,845 violations at 80%) to free the machine for CI.
   After global routing it had setup -1.66 ns against 5 ns output delays, and
   -1.53 ns on `seq_host_next_shot_o` when timed against the current budgets,
