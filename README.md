@@ -221,5 +221,7 @@ outside this list.
 - Verilator 5.052 does not check a consequent joined by `||` after a
   multi-cycle antecedent. The one property of that shape was rewritten, and
   no other property in `rtl/sva/` has it.
-- CI has not been run pinned to two cores, so its time on a two-core machine
-  is unknown.
+- `.ci/run` has not been timed to its end, on eight cores or pinned to two,
+  so whether it meets about 30 minutes on eight cores and two hours on two is
+  unknown. On a clean clone with one layout run beside it, it reached the end
+  of the default build's suite in 21 minutes.
