@@ -161,6 +161,12 @@ $(TB_END_DIR)/%.status:
 	  else \
 	    select="+scenario=$$name"; \
 	  fi; \
+	  defines=$$(echo $$end | awk -F_ '{printf "-DEQR_NUM_TONES=%s -DEQR_MAX_WINDOW=%s -DEQR_NUM_PEERS=%s", $$1, $$2, $$3}'); \
+	  tables=$$(cat dv/stim/*.c | gcc -E -P -x c -Isw -Idv/model -Idv/stim $$defines - 2>/dev/null) \
+	    || { echo "tb-test-ends: [$$end] scenario tables do not preprocess"; echo 1 > $@; exit 0; }; \
+	  if [ $$name != rest ] && ! echo "$$tables" | grep -q "{\"$$name\","; then \
+	    echo "tb-test-ends: [$$end] $$name is not built at this size"; echo 0 > $@; exit 0; \
+	  fi; \
 	  start=$$(date +%s); \
 	  $$binary +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED) $$select \
 	    > $(basename $@).log 2>&1; \
