@@ -107,7 +107,7 @@ scripts with the IHP SG13G2 PDK.
 | Resolution, one ADC LSB of constant input, full-scale real weight over MAX_WINDOW cycles | at least 8 LSB | 8 LSB | `make tb-test` (`precision_resolution`) |
 | NCO worst spur | 80 dB below the tone | 119.9 dB below the tone | `make nco-test` |
 | Fault mix, 2,000 shots on eight tones | no hang, no lost or duplicated record, no unflagged mismatch | none of these | `make tb-test` (`fault_mix`) |
-| Line and branch coverage of the RTL, default build | 90% | 99.9% of lines (1,615 of 1,616), 98.9% of branches (602 of 609), 18 of 18 cover points | `make coverage` |
+| Line and branch coverage of the RTL, default build | 90% | 98.6% of lines (1,662 of 1,685), 99.0% of branches (601 of 607), 19 of 19 cover points | `make coverage` |
 | Proofs at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 | pass | `link_rxq`, `seq_results`, `seq_wait` and `stream_records` with its four helper groups unbounded, `stream_records_reach` covers reached | `make formal` |
 | Mutants, 38 rows in every unit, half in control logic | every row killed or proved equivalent, at most two waived | 34 killed, 1 proved equivalent, 2 waived, 1 surviving (M34), missed | `make mutants`, `scripts/mutants.py` |
 | Planted flush-restore fault of the window queue (a deliberate test bug, applied to a copy) | caught | caught by `window_flush_open`, `_close`, `_arm`, `_jump` and `_collision` and by the equivalence proof | `scripts/mutants.py --table dv/mutants/planted.tsv run` |
