@@ -488,10 +488,14 @@ boundary ``s_ij`` is positive on the side of state j. The state is:
      - NONE
      - 0
 
-The rows are tried in order. A margin below ``guard`` (including NONE) sets
-GUARD. The confidence code is 3 when the margin is at least ``conf_hi``, 2 when
-it is at least ``conf_lo``, 1 when it is at least ``guard`` and 0 otherwise. A
-NONE result always has confidence 0.
+The rows are tried in order. The roundings above move each s by up to 5.5
+from its exact value: rounding z moves u and v by up to 2, because
+``|rot_re| + |rot_im|`` is at most 4, rounding u and v adds 0.5, the normals
+scale this by ``|a| + |b|``, at most 2, and rounding s adds 0.5. The rounding
+allowance is therefore 6. GUARD is set on a NONE result and on every result
+whose margin is below ``guard + 6``. The confidence code is 0 on a result with
+GUARD. Otherwise it is 3 when the margin is at least ``conf_hi``, 2 when it is
+at least ``conf_lo`` and 1 otherwise.
 ``u * u + v * v > radius2`` sets OUTLIER. Any clipping in z, u or v sets
 SATURATED.
 
@@ -501,8 +505,8 @@ radius and saturation tests are not applied. The IQ output is computed from the
 partial sum in the same way as a full result.
 
 The reference model computes z to s12 and the radius test in double precision
-from the same S. The state of the design must equal the model's on every
-result whose model margin is at least ``guard``.
+from the same S, without rounding and with the same clipping. The state of the
+design equals the model's on every result without GUARD.
 
 Readout windows
 ---------------
@@ -568,7 +572,8 @@ with any of them set is flagged. Bit 10 is not an error.
      - the radius test failed
    * - 5
      - GUARD
-     - the margin is below the guard, or the state is NONE
+     - the margin is below ``guard`` plus the rounding allowance, or the state
+       is NONE
    * - 6
      - COLLISION
      - null window, see below
