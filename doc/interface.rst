@@ -488,25 +488,24 @@ boundary ``s_ij`` is positive on the side of state j. The state is:
      - NONE
      - 0
 
-The rows are tried in order. The roundings above move each s by up to 5.5
-from its exact value: rounding z moves u and v by up to 2, because
-``|rot_re| + |rot_im|`` is at most 4, rounding u and v adds 0.5, the normals
-scale this by ``|a| + |b|``, at most 2, and rounding s adds 0.5. The rounding
-allowance is therefore 6. GUARD is set on a NONE result and on every result
-whose margin is below ``guard + 6``. The confidence code is 0 on a result with
-GUARD. Otherwise it is 3 when the margin is at least ``conf_hi``, 2 when it is
-at least ``conf_lo`` and 1 otherwise.
-``u * u + v * v > radius2`` sets OUTLIER. Any clipping in z, u or v sets
-SATURATED.
+The rows are tried in order. The roundings above move each s by less than 6
+from its value in exact arithmetic, so the rounding allowance is 6. GUARD is
+set on a NONE result and on every result whose margin is below ``guard + 6``.
+The confidence code is 0 on a result with GUARD. Otherwise it is 3 when the
+margin is at least ``conf_hi``, 2 when it is at least ``conf_lo`` and 1
+otherwise. ``u * u + v * v > radius2`` sets OUTLIER. Any clipping in z, u or v
+sets SATURATED.
 
 An early result is not discriminated. Its state is the one its threshold
 compare decided, its confidence code is 3, and it carries EARLY. The guard,
 radius and saturation tests are not applied. The IQ output is computed from the
 partial sum in the same way as a full result.
 
-The reference model computes z to s12 and the radius test in double precision
-from the same S, without rounding and with the same clipping. The state of the
-design equals the model's on every result without GUARD.
+The state, confidence code, GUARD, OUTLIER and SATURATED of a full result are
+those of the arithmetic above, bit for bit. The reference model also computes
+z to s12 in double precision from the same S, without rounding and with the
+same clipping. On every full result without GUARD the state equals the state
+of that exact computation.
 
 Readout windows
 ---------------
