@@ -488,11 +488,11 @@ boundary ``s_ij`` is positive on the side of state j. The state is:
      - NONE
      - 0
 
-The rows are tried in order. The roundings above move each s by up to 5.5
-from its exact value: rounding z moves u and v by up to 2, because
-``|rot_re| + |rot_im|`` is at most 4, rounding u and v adds 0.5, the normals
-scale this by ``|a| + |b|``, at most 2, and rounding s adds 0.5. The rounding
-allowance is therefore 6. GUARD is set on a NONE result and on every result
+The rows are tried in order. Rounding z moves u and v by up to 2 from their
+exact values, because ``|rot_re| + |rot_im|`` is at most 4, and rounding u and
+v adds 0.5. The normals scale this by ``|a| + |b|``, which is at most 2, and
+rounding s adds 0.5. Each s is therefore within 5.5 of its exact value, and the
+rounding allowance is 6. GUARD is set on a NONE result and on every result
 whose margin is below ``guard + 6``. The confidence code is 0 on a result with
 GUARD. Otherwise it is 3 when the margin is at least ``conf_hi``, 2 when it is
 at least ``conf_lo`` and 1 otherwise.
@@ -526,19 +526,21 @@ other.
 
 Every window takes one of the 4 entries of the window queue from the cycle
 after its MEASURE executes. A window whose first sample is on the ADC port in
-the cycle stamped F leaves the queue in cycle F + 1, whether it opens or
-retires as a COLLISION null window, unless a window armed ahead of it is
-still queued. A window never leaves before a window armed ahead of it. A window
-that is already null when it reaches the head of the queue leaves in the first
-cycle in which it is at the head, and that is 3 cycles after its MEASURE at the
-earliest. Two windows whose first samples are in one ADC cycle leave together
-when one of them opens. When neither opens, the window armed first leaves in
-F + 1 and the other in F + 2, so a null window behind such a pair whose first
-sample is in F + 1 leaves in F + 3. A window that retires as
-a null window has its null result in the result slots, and at the record
-builder, in the cycle after it leaves. An entry that leaves in cycle c can be
-taken by a MEASURE that executes in cycle c + 1. A MEASURE that finds all four
-entries taken in cycle c stalls, even when one of them leaves in c.
+the cycle stamped F leaves the queue in cycle F + 1 when it opens, unless a
+window armed ahead of it is still queued. A window judged COLLISION at its
+MEASURE leaves in cycle F + 1 as a window that opens does, or with the
+discarded windows when an abort or stop discards its trigger. A window never
+leaves before a window armed ahead of it. Any other window that is already null
+when it reaches the head of the queue leaves in the first cycle in which it is
+at the head, and that is 3 cycles after its MEASURE at the earliest. Two
+windows whose first samples are in one ADC cycle leave together when one of
+them opens. When neither opens, the window armed first leaves in F + 1 and the
+other in F + 2, so a null window behind such a pair whose first sample is in
+F + 1 leaves in F + 3. A window that retires as a null window has its null
+result in the result slots, and at the record builder, in the cycle after it
+leaves. An entry that leaves in cycle c can be taken by a MEASURE that executes
+in cycle c + 1. A MEASURE that finds all four entries taken in cycle c stalls,
+even when one of them leaves in c.
 
 Result flags
 ^^^^^^^^^^^^
@@ -647,12 +649,18 @@ for one of the two cycles. Programs must expect a jump to cut a shot short
 and rerun it.
 
 The queued windows become null in the cycle of the discard, the second after
-the jump cycle. Because a null window at the head of the window queue leaves in the
-first cycle in which it is at the head, the head leaves in that cycle and the
-others follow one per cycle. A MEASURE that is stalled on a full window queue
-in that cycle still stalls, as a MEASURE that finds all four entries taken
-stalls even when one of them leaves. The abort then discards it, so it never
-executes. It takes no shot id, arms nothing and makes no record.
+the jump cycle. The window of a MEASURE that executes in the discard cycle is a
+TIMEBASE null window. Because a null window at the head of the window queue
+leaves in the first cycle in which it is at the head, the head leaves in that
+cycle and the others follow one per cycle. A MEASURE that is stalled on a full
+window queue in that cycle still stalls, as a MEASURE that finds all four
+entries taken stalls even when one of them leaves. The abort then discards it,
+so it never executes. It takes no shot id, arms nothing and makes no record.
+
+A window not judged COLLISION whose first sample is in the jump cycle or one of
+the two cycles after it either opens, flagged TIMEBASE, or retires as a
+TIMEBASE null window. Which one is free, and its COLLISION, OUTLIER and GUARD
+counts follow the outcome.
 
 Sequencer
 ---------
@@ -1057,9 +1065,10 @@ Abort and stop
 An abort stops the program, records the cause and the program counter, raises
 the ABORT interrupt status bit and discards every queued trigger. A trigger
 already in the output register still leaves. Every armed window whose readout
-trigger is discarded becomes an ABORTED null window. A host stop (CTRL.STOP)
-does the same without a cause and raises STOPPED. It takes effect in the first
-cycle after the cycle in which the write of CTRL.STOP completes.
+trigger is discarded becomes an ABORTED null window, unless a timebase jump
+makes it a TIMEBASE null window (see `Timebase jumps`_). A host stop
+(CTRL.STOP) does the same without a cause and raises STOPPED. It takes effect
+in the first cycle after the cycle in which the write of CTRL.STOP completes.
 
 The discarded windows become null in the second cycle after the cycle in which
 the abort or stop takes effect, because the discard reaches the window queue
@@ -1635,11 +1644,13 @@ host writes and reads the shadow copy, and the datapath uses the active one.
 Writing CTRL.SWAP makes a swap pending. The swap applies in the first cycle in
 which no window is queued, open or in the datapath pipeline, and exchanges the
 whole bank in that cycle: every register copies shadow to active, and each
-tone's table changes bank only if it was written since the last swap. After a
-swap the shadow table holds the previous contents, so a table must be
-rewritten whole before the next swap. STATUS shows the pending swap, and
-IRQ_STATUS.SWAP is set when it applies. A program that measures without an
-idle gap keeps the swap pending.
+tone's table changes bank only if it was written since the last swap. A null
+window counts only while it is queued, so a swap can apply in the cycle after
+it leaves the window queue. A MEASURE that executes in the cycle in which a
+swap applies uses the new bank, DELAY included. After a swap the shadow table
+holds the previous contents, so a table must be rewritten whole before the next
+swap. STATUS shows the pending swap, and IRQ_STATUS.SWAP is set when it
+applies. A program that measures without an idle gap keeps the swap pending.
 
 Requests that meet
 ------------------
