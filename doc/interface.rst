@@ -1312,9 +1312,10 @@ in the cycle before, can follow the next capture packet.
 Registers
 ---------
 
-Registers are 32 bits at byte addresses. Every access completes with
-``pready`` high in its access phase, except reads of the program and table
-RAMs, which insert two wait states. Writes must have ``pstrb`` equal to 0xF.
+Registers are 32 bits at byte addresses. Every access completes with ``pready``
+high in its access phase, except reads of the program and table RAMs, which
+insert two wait states. A read that fails has no wait states. Writes must have
+``pstrb`` equal to 0xF.
 
 Global registers
 ^^^^^^^^^^^^^^^^
@@ -1337,13 +1338,15 @@ Global registers
    * - 0x0008
      - CTRL
      - WO
-     - [0] START, [1] STOP, [2] SWAP; each bit written 1 acts once
+     - [0] START, [1] STOP, [2] SWAP. Each bit written 1 acts once. A read
+       returns 0.
    * - 0x000C
      - STATUS
      - RO
      - [1:0] sequencer state (0 halted, 1 running, 2 aborted, 3 stopped),
        [2] swap pending, [3] datapath busy, [7:4] abort cause,
-       [17:8] program counter (abort PC when aborted)
+       [17:8] program counter (abort PC when aborted, the address of the
+       HALT after HALT)
    * - 0x0010
      - START_PC
      - RW
@@ -1384,7 +1387,8 @@ Shadow calibration registers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 All calibration registers below are written to the shadow bank and read back
-from it. Signed fields are two's complement. Unused bits read 0.
+from it. Signed fields are two's complement. GUARD, CONF_LO and CONF_HI are
+unsigned. Unused bits read 0.
 
 .. list-table::
    :header-rows: 1
@@ -1501,7 +1505,7 @@ OUTLIER in one cycle add eight. They are at ``0x0180 + 4 i``:
      - triggers rejected for order
    * - 6
      - ABORTED
-     - aborts of any cause
+     - aborts of any cause, not host stops
    * - 7
      - CRC
      - frames dropped for CRC
@@ -1522,17 +1526,19 @@ OUTLIER in one cycle add eight. They are at ``0x0180 + 4 i``:
      - results with GUARD
 
 OVERRANGE and GAP are counted once per window, over all of its samples, 4
-cycles after its last sample was on the ADC port. TIMEBASE is counted in the
-second cycle after the jump cycle. LATE, ORDER and ABORTED are counted in the
-cycle after the abort takes effect, and OUTLIER and GUARD in the cycle in
-which the result reaches the result slots.
+cycles after its last sample was on the ADC port. A dropped capture is counted
+5 cycles after the first sample of its window was on the ADC port. TIMEBASE is
+counted in the second cycle after the jump cycle. LATE, ORDER and ABORTED are
+counted in the cycle after the abort takes effect, and OUTLIER and GUARD in the
+cycle in which the result reaches the result slots.
 
 Program and tables
 ^^^^^^^^^^^^^^^^^^
 
-64-bit words are written as two 32-bit writes. A write to the low word
-(address bit 2 clear) is held, and a write to the high word then writes the
-whole 64-bit word. Reads return the addressed half of the stored word.
+64-bit words are written as two 32-bit writes. A write to the low word (address
+bit 2 clear) is held, and a write to the high word then writes the whole 64-bit
+word. The held low word is one register for every 64-bit address of both RAMs.
+Reads return the addressed half of the stored word.
 
 .. list-table::
    :header-rows: 1
@@ -1560,6 +1566,10 @@ when:
 * it writes NEXT_SHOT while the sequencer is running or the datapath is busy
   (STATUS.busy), because shots still in flight would share ids with new ones;
 * it writes a shadow register or table while a swap is pending.
+
+The sequencer counts as running for these checks when it is running in the
+setup phase or the access phase of the access. The datapath counts as busy
+when it is busy in the setup phase.
 
 Read timing
 ^^^^^^^^^^^
