@@ -64,6 +64,14 @@ shot id is 0 and every peer port is disabled.
 An APB access that starts in the first cycle after the release completes
 normally.
 
+A reset of this block alone leaves its neighbours running. The reset drops
+``m_axis_tvalid`` at once, as AXI4-Stream requires of a master in reset, so a
+packet can be cut after any beat, without TLAST. The sink must be reset with
+the block, or it must drop a packet that such a reset cuts. After reset the
+link starts again at sequence number 0, so a peer that was not reset counts the
+missing numbers as lost frames and marks the next frame LOSS. It counts nothing
+when the numbers happen to follow on.
+
 Ports
 -----
 
@@ -838,7 +846,8 @@ BRANCH:
 
 SEND: ``immediate`` [8], ``state`` [5:4] and ``flagged`` [6] when immediate,
 otherwise ``tone`` [2:0] selects the tone whose LAST state and flagged bit are
-sent.
+sent. A SEND that is not immediate and names a tone at or above NUM_TONES
+aborts with cause PROGRAM.
 
 Opcodes:
 
@@ -954,6 +963,8 @@ can be predicted:
 * A stalled TRIG, MEASURE or WAITUNTIL executes in the first cycle in which it
   can, and the next instruction follows in the next cycle.
 
+The program counter wraps from 1023 to 0.
+
 The word after a WAIT arrives from the program memory in the WAIT's first
 cycle and is decoded only from a register, from the next cycle on. This is why
 a WAIT that completes in its first cycle cannot resolve its BRANCH in the same
@@ -982,8 +993,10 @@ A result that arrives in a cycle is seen by a WAIT in that same cycle. When
 every masked tone is ready, the WAIT completes: BITS and LEAK are loaded from
 the masked tones' states (unmasked bits are cleared), FLAGACC is set (and
 stays set until a BRANCH) when any masked tone is flagged or LOST, LAST is
-updated for the masked tones, and RTIME is set. A mask with a bit at or above
-NUM_TONES aborts with cause PROGRAM.
+updated for the masked tones, and RTIME is set. A LOST tone counts as state
+NONE for BITS, LEAK and LAST. An empty mask completes the WAIT in its first
+cycle with BITS and LEAK clear and FLAGACC unchanged. A mask with a bit at or
+above NUM_TONES aborts with cause PROGRAM.
 
 RTIME is the timestamp of the cycle in which the WAIT completes, or of the
 cycle 4 cycles after the one it started in when it completes sooner. The
@@ -1020,13 +1033,13 @@ FLAGACC is set when the frame's flagged bit or a mark is set. LAST is not
 changed. RTIME, the timeout path and the timing of a joined BRANCH follow the
 rules of a WAIT on tones. Dropping and checking take one frame per cycle.
 
-A peer at or above NUM_PEERS, or a disabled peer, aborts with cause PROGRAM
-and the WAIT's address. The peer's enable is checked in every cycle from the
-WAIT's start up to the cycle before the next instruction executes, so a peer
-disabled in that span aborts the WAIT in the first cycle in which its
-PEER_ENABLE bit reads 0. This holds also after a frame has completed the WAIT
-while its joined BRANCH is still pending. BITS, LEAK, FLAGACC and RTIME keep
-what the completion loaded.
+A peer at or above NUM_PEERS, or a disabled peer, aborts with cause PROGRAM and
+the WAIT's address. The peer's enable is checked in every cycle from the WAIT's
+start up to the cycle before the next instruction executes, or up to its
+timeout cycle when it times out, so a peer disabled in that span aborts the
+WAIT in the first cycle in which its PEER_ENABLE bit reads 0. This holds also
+after a frame has completed the WAIT while its joined BRANCH is still pending.
+BITS, LEAK, FLAGACC and RTIME keep what the completion loaded.
 
 BRANCH and policies
 ^^^^^^^^^^^^^^^^^^^
@@ -1118,7 +1131,8 @@ Result link
 
 A frame is 16 bits: sequence number [15:12], state [11:10], flagged [9],
 spare [8] (zero) and CRC-8 [7:0]. The CRC is computed over bits [15:8], MSB
-first, with polynomial 0x2F, initial value 0xFF and no final XOR.
+first, with polynomial 0x2F, initial value 0xFF and no final XOR. The spare bit
+of a received frame is covered by the CRC and otherwise ignored.
 
 SEND puts its frame on ``link_tx_data_o`` with ``link_tx_valid_o`` high
 exactly 2 cycles after the cycle in which it executes. The first frame after
@@ -1728,8 +1742,7 @@ Requests that meet
      - The queue is emptied. The frame at its head is gone either way.
    * - A peer WAIT and the disable of its peer
      - The WAIT aborts with cause PROGRAM in the first cycle in which the peer
-       is disabled, up to the cycle before the next instruction executes (see
-       `WAIT on a peer`_).
+       is disabled, within the span given under `WAIT on a peer`_.
    * - A window leaving a full window queue and a MEASURE
      - The MEASURE stalls for that cycle. It can take the entry in the next
        cycle.
