@@ -64,6 +64,14 @@ shot id is 0 and every peer port is disabled.
 An APB access that starts in the first cycle after the release completes
 normally.
 
+A reset of this block alone leaves its neighbours running. The reset drops
+``m_axis_tvalid`` at once, as AXI4-Stream requires of a master in reset, so a
+packet can be cut after any beat, without TLAST. The sink must be reset with
+the block, or it must drop a packet that such a reset cuts. After reset the
+link starts again at sequence number 0, so a peer that was not reset counts the
+missing numbers as lost frames and marks the next frame LOSS. It counts nothing
+when the numbers happen to follow on.
+
 Ports
 -----
 
@@ -525,19 +533,21 @@ other.
 
 Every window takes one of the 4 entries of the window queue from the cycle
 after its MEASURE executes. A window whose first sample is on the ADC port in
-the cycle stamped F leaves the queue in cycle F + 1, whether it opens or
-retires as a COLLISION null window, unless a window armed ahead of it is
-still queued. A window never leaves before a window armed ahead of it. A window
-that is already null when it reaches the head of the queue leaves in the first
-cycle in which it is at the head, and that is 3 cycles after its MEASURE at the
-earliest. Two windows whose first samples are in one ADC cycle leave together
-when one of them opens. When neither opens, the window armed first leaves in
-F + 1 and the other in F + 2, so a null window behind such a pair whose first
-sample is in F + 1 leaves in F + 3. A window that retires as
-a null window has its null result in the result slots, and at the record
-builder, in the cycle after it leaves. An entry that leaves in cycle c can be
-taken by a MEASURE that executes in cycle c + 1. A MEASURE that finds all four
-entries taken in cycle c stalls, even when one of them leaves in c.
+the cycle stamped F leaves the queue in cycle F + 1 when it opens, unless a
+window armed ahead of it is still queued. A window judged COLLISION at its
+MEASURE leaves in cycle F + 1 as a window that opens does, or with the
+discarded windows when an abort or stop discards its trigger. A window never
+leaves before a window armed ahead of it. Any other window that is already null
+when it reaches the head of the queue leaves in the first cycle in which it is
+at the head, and that is 3 cycles after its MEASURE at the earliest. Two
+windows whose first samples are in one ADC cycle leave together when one of
+them opens. When neither opens, the window armed first leaves in F + 1 and the
+other in F + 2, so a null window behind such a pair whose first sample is in
+F + 1 leaves in F + 3. A window that retires as a null window has its null
+result in the result slots, and at the record builder, in the cycle after it
+leaves. An entry that leaves in cycle c can be taken by a MEASURE that executes
+in cycle c + 1. A MEASURE that finds all four entries taken in cycle c stalls,
+even when one of them leaves in c.
 
 Result flags
 ^^^^^^^^^^^^
@@ -646,12 +656,18 @@ for one of the two cycles. Programs must expect a jump to cut a shot short
 and rerun it.
 
 The queued windows become null in the cycle of the discard, the second after
-the jump cycle. Because a null window at the head of the window queue leaves in the
-first cycle in which it is at the head, the head leaves in that cycle and the
-others follow one per cycle. A MEASURE that is stalled on a full window queue
-in that cycle still stalls, as a MEASURE that finds all four entries taken
-stalls even when one of them leaves. The abort then discards it, so it never
-executes. It takes no shot id, arms nothing and makes no record.
+the jump cycle. The window of a MEASURE that executes in the discard cycle is a
+TIMEBASE null window. Because a null window at the head of the window queue
+leaves in the first cycle in which it is at the head, the head leaves in that
+cycle and the others follow one per cycle. A MEASURE that is stalled on a full
+window queue in that cycle still stalls, as a MEASURE that finds all four
+entries taken stalls even when one of them leaves. The abort then discards it,
+so it never executes. It takes no shot id, arms nothing and makes no record.
+
+A window not judged COLLISION whose first sample is in the jump cycle or one of
+the two cycles after it either opens, flagged TIMEBASE, or retires as a
+TIMEBASE null window. Which one is free, and its COLLISION, OUTLIER and GUARD
+counts follow the outcome.
 
 Sequencer
 ---------
@@ -829,7 +845,8 @@ BRANCH:
 
 SEND: ``immediate`` [8], ``state`` [5:4] and ``flagged`` [6] when immediate,
 otherwise ``tone`` [2:0] selects the tone whose LAST state and flagged bit are
-sent.
+sent. A SEND that is not immediate and names a tone at or above NUM_TONES
+aborts with cause PROGRAM.
 
 Opcodes:
 
@@ -945,6 +962,8 @@ can be predicted:
 * A stalled TRIG, MEASURE or WAITUNTIL executes in the first cycle in which it
   can, and the next instruction follows in the next cycle.
 
+The program counter wraps from 1023 to 0.
+
 The word after a WAIT arrives from the program memory in the WAIT's first
 cycle and is decoded only from a register, from the next cycle on. This is why
 a WAIT that completes in its first cycle cannot resolve its BRANCH in the same
@@ -973,8 +992,10 @@ A result that arrives in a cycle is seen by a WAIT in that same cycle. When
 every masked tone is ready, the WAIT completes: BITS and LEAK are loaded from
 the masked tones' states (unmasked bits are cleared), FLAGACC is set (and
 stays set until a BRANCH) when any masked tone is flagged or LOST, LAST is
-updated for the masked tones, and RTIME is set. A mask with a bit at or above
-NUM_TONES aborts with cause PROGRAM.
+updated for the masked tones, and RTIME is set. A LOST tone counts as state
+NONE for BITS, LEAK and LAST. An empty mask completes the WAIT in its first
+cycle with BITS and LEAK clear and FLAGACC unchanged. A mask with a bit at or
+above NUM_TONES aborts with cause PROGRAM.
 
 RTIME is the timestamp of the cycle in which the WAIT completes, or of the
 cycle 4 cycles after the one it started in when it completes sooner. The
@@ -1011,13 +1032,13 @@ FLAGACC is set when the frame's flagged bit or a mark is set. LAST is not
 changed. RTIME, the timeout path and the timing of a joined BRANCH follow the
 rules of a WAIT on tones. Dropping and checking take one frame per cycle.
 
-A peer at or above NUM_PEERS, or a disabled peer, aborts with cause PROGRAM
-and the WAIT's address. The peer's enable is checked in every cycle from the
-WAIT's start up to the cycle before the next instruction executes, so a peer
-disabled in that span aborts the WAIT in the first cycle in which its
-PEER_ENABLE bit reads 0. This holds also after a frame has completed the WAIT
-while its joined BRANCH is still pending. BITS, LEAK, FLAGACC and RTIME keep
-what the completion loaded.
+A peer at or above NUM_PEERS, or a disabled peer, aborts with cause PROGRAM and
+the WAIT's address. The peer's enable is checked in every cycle from the WAIT's
+start up to the cycle before the next instruction executes, or up to its
+timeout cycle when it times out, so a peer disabled in that span aborts the
+WAIT in the first cycle in which its PEER_ENABLE bit reads 0. This holds also
+after a frame has completed the WAIT while its joined BRANCH is still pending.
+BITS, LEAK, FLAGACC and RTIME keep what the completion loaded.
 
 BRANCH and policies
 ^^^^^^^^^^^^^^^^^^^
@@ -1056,9 +1077,10 @@ Abort and stop
 An abort stops the program, records the cause and the program counter, raises
 the ABORT interrupt status bit and discards every queued trigger. A trigger
 already in the output register still leaves. Every armed window whose readout
-trigger is discarded becomes an ABORTED null window. A host stop (CTRL.STOP)
-does the same without a cause and raises STOPPED. It takes effect in the first
-cycle after the cycle in which the write of CTRL.STOP completes.
+trigger is discarded becomes an ABORTED null window, unless a timebase jump
+makes it a TIMEBASE null window (see `Timebase jumps`_). A host stop
+(CTRL.STOP) does the same without a cause and raises STOPPED. It takes effect
+in the first cycle after the cycle in which the write of CTRL.STOP completes.
 
 The discarded windows become null in the second cycle after the cycle in which
 the abort or stop takes effect, because the discard reaches the window queue
@@ -1108,7 +1130,8 @@ Result link
 
 A frame is 16 bits: sequence number [15:12], state [11:10], flagged [9],
 spare [8] (zero) and CRC-8 [7:0]. The CRC is computed over bits [15:8], MSB
-first, with polynomial 0x2F, initial value 0xFF and no final XOR.
+first, with polynomial 0x2F, initial value 0xFF and no final XOR. The spare bit
+of a received frame is covered by the CRC and otherwise ignored.
 
 SEND puts its frame on ``link_tx_data_o`` with ``link_tx_valid_o`` high
 exactly 2 cycles after the cycle in which it executes. The first frame after
@@ -1302,9 +1325,10 @@ in the cycle before, can follow the next capture packet.
 Registers
 ---------
 
-Registers are 32 bits at byte addresses. Every access completes with
-``pready`` high in its access phase, except reads of the program and table
-RAMs, which insert two wait states. Writes must have ``pstrb`` equal to 0xF.
+Registers are 32 bits at byte addresses. Every access completes with ``pready``
+high in its access phase, except reads of the program and table RAMs, which
+insert two wait states. A read that fails has no wait states. Writes must have
+``pstrb`` equal to 0xF.
 
 Global registers
 ^^^^^^^^^^^^^^^^
@@ -1327,13 +1351,15 @@ Global registers
    * - 0x0008
      - CTRL
      - WO
-     - [0] START, [1] STOP, [2] SWAP; each bit written 1 acts once
+     - [0] START, [1] STOP, [2] SWAP. Each bit written 1 acts once. A read
+       returns 0.
    * - 0x000C
      - STATUS
      - RO
      - [1:0] sequencer state (0 halted, 1 running, 2 aborted, 3 stopped),
        [2] swap pending, [3] datapath busy, [7:4] abort cause,
-       [17:8] program counter (abort PC when aborted)
+       [17:8] program counter (abort PC when aborted, the address of the
+       HALT after HALT)
    * - 0x0010
      - START_PC
      - RW
@@ -1374,7 +1400,8 @@ Shadow calibration registers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 All calibration registers below are written to the shadow bank and read back
-from it. Signed fields are two's complement. Unused bits read 0.
+from it. Signed fields are two's complement. GUARD, CONF_LO and CONF_HI are
+unsigned. Unused bits read 0.
 
 .. list-table::
    :header-rows: 1
@@ -1491,7 +1518,7 @@ OUTLIER in one cycle add eight. They are at ``0x0180 + 4 i``:
      - triggers rejected for order
    * - 6
      - ABORTED
-     - aborts of any cause
+     - aborts of any cause, not host stops
    * - 7
      - CRC
      - frames dropped for CRC
@@ -1512,17 +1539,19 @@ OUTLIER in one cycle add eight. They are at ``0x0180 + 4 i``:
      - results with GUARD
 
 OVERRANGE and GAP are counted once per window, over all of its samples, 4
-cycles after its last sample was on the ADC port. TIMEBASE is counted in the
-second cycle after the jump cycle. LATE, ORDER and ABORTED are counted in the
-cycle after the abort takes effect, and OUTLIER and GUARD in the cycle in
-which the result reaches the result slots.
+cycles after its last sample was on the ADC port. A dropped capture is counted
+5 cycles after the first sample of its window was on the ADC port. TIMEBASE is
+counted in the second cycle after the jump cycle. LATE, ORDER and ABORTED are
+counted in the cycle after the abort takes effect, and OUTLIER and GUARD in the
+cycle in which the result reaches the result slots.
 
 Program and tables
 ^^^^^^^^^^^^^^^^^^
 
-64-bit words are written as two 32-bit writes. A write to the low word
-(address bit 2 clear) is held, and a write to the high word then writes the
-whole 64-bit word. Reads return the addressed half of the stored word.
+64-bit words are written as two 32-bit writes. A write to the low word (address
+bit 2 clear) is held, and a write to the high word then writes the whole 64-bit
+word. The held low word is one register for every 64-bit address of both RAMs.
+Reads return the addressed half of the stored word.
 
 .. list-table::
    :header-rows: 1
@@ -1550,6 +1579,10 @@ when:
 * it writes NEXT_SHOT while the sequencer is running or the datapath is busy
   (STATUS.busy), because shots still in flight would share ids with new ones;
 * it writes a shadow register or table while a swap is pending.
+
+The sequencer counts as running for these checks when it is running in the
+setup phase or the access phase of the access. The datapath counts as busy
+when it is busy in the setup phase.
 
 Read timing
 ^^^^^^^^^^^
@@ -1634,11 +1667,13 @@ host writes and reads the shadow copy, and the datapath uses the active one.
 Writing CTRL.SWAP makes a swap pending. The swap applies in the first cycle in
 which no window is queued, open or in the datapath pipeline, and exchanges the
 whole bank in that cycle: every register copies shadow to active, and each
-tone's table changes bank only if it was written since the last swap. After a
-swap the shadow table holds the previous contents, so a table must be
-rewritten whole before the next swap. STATUS shows the pending swap, and
-IRQ_STATUS.SWAP is set when it applies. A program that measures without an
-idle gap keeps the swap pending.
+tone's table changes bank only if it was written since the last swap. A null
+window counts only while it is queued, so a swap can apply in the cycle after
+it leaves the window queue. A MEASURE that executes in the cycle in which a
+swap applies uses the new bank, DELAY included. After a swap the shadow table
+holds the previous contents, so a table must be rewritten whole before the next
+swap. STATUS shows the pending swap, and IRQ_STATUS.SWAP is set when it
+applies. A program that measures without an idle gap keeps the swap pending.
 
 Requests that meet
 ------------------
@@ -1706,8 +1741,7 @@ Requests that meet
      - The queue is emptied. The frame at its head is gone either way.
    * - A peer WAIT and the disable of its peer
      - The WAIT aborts with cause PROGRAM in the first cycle in which the peer
-       is disabled, up to the cycle before the next instruction executes (see
-       `WAIT on a peer`_).
+       is disabled, within the span given under `WAIT on a peer`_.
    * - A window leaving a full window queue and a MEASURE
      - The MEASURE stalls for that cycle. It can take the entry in the next
        cycle.
