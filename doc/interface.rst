@@ -535,8 +535,9 @@ Every window takes one of the 4 entries of the window queue from the cycle
 after its MEASURE executes. A window whose first sample is on the ADC port in
 the cycle stamped F leaves the queue in cycle F + 1 when it opens, unless a
 window armed ahead of it is still queued. A window judged COLLISION at its
-MEASURE leaves in cycle F + 1 as a window that opens does, or with the
-discarded windows when an abort or stop discards its trigger. A window never
+MEASURE leaves in cycle F + 1 as a window that opens does, also when an abort
+or stop discards its trigger. When a timebase jump happens while it is queued,
+it leaves instead with the windows that the jump retires. A window never
 leaves before a window armed ahead of it. Any other window that is already null
 when it reaches the head of the queue leaves in the first cycle in which it is
 at the head, and that is 3 cycles after its MEASURE at the earliest. Two
@@ -1543,7 +1544,9 @@ cycles after its last sample was on the ADC port. A dropped capture is counted
 5 cycles after the first sample of its window was on the ADC port. TIMEBASE is
 counted in the second cycle after the jump cycle. LATE, ORDER and ABORTED are
 counted in the cycle after the abort takes effect, and OUTLIER and GUARD in the
-cycle in which the result reaches the result slots.
+cycle in which the result reaches the result slots. A COLLISION null window is
+counted once, in the cycle in which its null results reach the result slots,
+which is the cycle after it leaves the window queue.
 
 Program and tables
 ^^^^^^^^^^^^^^^^^^
@@ -1653,11 +1656,13 @@ counted in cycle W, so a read at W + 2 returns 0 and the events of cycle W + 1
 on are returned from W + 3.
 
 STATUS.busy is the state of the datapath in the setup phase itself. It reads 1
-exactly when a swap pending in that cycle could not apply, and a MEASURE that
-executes in cycle M makes it read 1 from access phase M + 2. A swap that
-applies in cycle P therefore gives a read at P + 1 that shows busy 0 with the
-swap still pending. A shadow write at P + 1 is nevertheless accepted, because
-a write is checked against the swap pending in its own access phase.
+exactly when a swap pending in that cycle could not apply. A MEASURE that
+executes in cycle M makes it read 1 from access phase M + 2, and a last window
+that counts up to cycle E (see `Shadow banks and swap`_) makes it read 0 from
+access phase E + 2. A swap that applies in cycle P therefore gives a read at
+P + 1 that shows busy 0 with the swap still pending. A shadow write at P + 1 is
+nevertheless accepted, because a write is checked against the swap pending in
+its own access phase.
 
 Shadow banks and swap
 ---------------------
@@ -1667,13 +1672,27 @@ host writes and reads the shadow copy, and the datapath uses the active one.
 Writing CTRL.SWAP makes a swap pending. The swap applies in the first cycle in
 which no window is queued, open or in the datapath pipeline, and exchanges the
 whole bank in that cycle: every register copies shadow to active, and each
-tone's table changes bank only if it was written since the last swap. A null
-window counts only while it is queued, so a swap can apply in the cycle after
-it leaves the window queue. A MEASURE that executes in the cycle in which a
-swap applies uses the new bank, DELAY included. After a swap the shadow table
-holds the previous contents, so a table must be rewritten whole before the next
-swap. STATUS shows the pending swap, and IRQ_STATUS.SWAP is set when it
-applies. A program that measures without an idle gap keeps the swap pending.
+tone's table changes bank only if it was written since the last swap.
+
+A window counts as in the datapath from the cycle after its MEASURE executes.
+A null window counts only while it is queued, so a swap can apply in the cycle after it
+leaves the window queue. A window that opens counts up to and including cycle
+E, the later of c + 8 and the cycle in which its last result reaches the
+result slots, where c is the cycle in which its last sample is on the ADC
+port. E is therefore c + 12 when any enabled tone gives a full result. It is
+c + 8 when every enabled tone decided early at window cycle L - 5 or before,
+and at most c + 11 otherwise. Tones outside the window's mask play no part.
+
+The datapath is busy (STATUS.busy) in exactly the cycles in which at least one
+window counts, so back-to-back windows keep it busy without a gap. A pending
+swap applies in the first cycle in which the datapath is not busy, which is
+cycle E + 1 of the last window when no other window counts by then.
+
+A MEASURE that executes in the cycle in which a swap applies uses the new bank,
+DELAY included. After a swap the shadow table holds the previous contents, so a
+table must be rewritten whole before the next swap. STATUS shows the pending
+swap, and IRQ_STATUS.SWAP is set when it applies. A program that measures
+without an idle gap keeps the swap pending.
 
 Requests that meet
 ------------------
