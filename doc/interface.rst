@@ -1675,13 +1675,14 @@ whole bank in that cycle: every register copies shadow to active, and each
 tone's table changes bank only if it was written since the last swap.
 
 A window counts as in the datapath from the cycle after its MEASURE executes.
-A null window counts only while it is queued, so a swap can apply in the cycle after it
-leaves the window queue. A window that opens counts up to and including cycle
-E, the later of c + 8 and the cycle in which its last result reaches the
-result slots, where c is the cycle in which its last sample is on the ADC
-port. E is therefore c + 12 when any enabled tone gives a full result. It is
-c + 8 when every enabled tone decided early at window cycle L - 5 or before,
-and at most c + 11 otherwise. Tones outside the window's mask play no part.
+A null window counts only while it is queued, so a swap can apply in the cycle
+after it leaves the window queue. A window that opens counts up to and
+including cycle E, the later of c + 8 and the cycle in which its last result
+reaches the result slots, where c is the cycle in which its last sample is on
+the ADC port. E is therefore c + 12 when any enabled tone gives a full result.
+It is c + 8 when every enabled tone decided early at window cycle L - 5 or
+before, and at most c + 11 otherwise. Tones outside the window's mask play no
+part.
 
 The datapath is busy (STATUS.busy) in exactly the cycles in which at least one
 window counts, so back-to-back windows keep it busy without a gap. A pending
