@@ -535,9 +535,9 @@ Every window takes one of the 4 entries of the window queue from the cycle
 after its MEASURE executes. A window whose first sample is on the ADC port in
 the cycle stamped F leaves the queue in cycle F + 1 when it opens, unless a
 window armed ahead of it is still queued. A window judged COLLISION at its
-MEASURE leaves in cycle F + 1 as a window that opens does, also when an abort
-or stop discards its trigger. When a timebase jump happens while it is queued,
-it leaves instead with the windows that the jump retires. A window never
+MEASURE leaves in cycle F + 1 as a window that opens does, or with the
+discarded windows when an abort or stop discards its trigger, or with the
+windows that a timebase jump retires. A window never
 leaves before a window armed ahead of it. Any other window that is already null
 when it reaches the head of the queue leaves in the first cycle in which it is
 at the head, and that is 3 cycles after its MEASURE at the earliest. Two
