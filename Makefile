@@ -82,6 +82,7 @@ include dv/unit/integ/integ.mk
 include dv/tb.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
+include syn/units.mk
 include syn/synth.mk
 include dv/netlist/netlist.mk
 

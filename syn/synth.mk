@@ -4,18 +4,18 @@ SYN_CONFIG := $(abspath syn/config.mk)
 SYN_WORK := $(abspath $(BUILD))/synth
 SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG)
 
-# Layout runs unit by unit at the default build size, because the whole block is far
-# past what routes in an hour
-PNR_UNITS ?= eqr_link eqr_stream eqr_sequencer eqr_host
+# Layout runs unit by unit, each unit at its own size from syn/units.mk, because the
+# whole block is far past what routes in an hour. PNR_UNITS can name a subset.
+PNR_UNITS ?= $(EQR_UNITS)
 
 # A smaller run takes EQR_TOP and the build size on the command line and a
 # variant name of its own, for example SYN_VARIANT=seq EQR_TOP=eqr_sequencer
 SYN_VARIANT ?= full
 
 SYN_FULL = $(SYN_FLOW) WORK_HOME=$(SYN_WORK)/$(SYN_VARIANT) FLOW_VARIANT=$(SYN_VARIANT)
-SYN_UNIT = $(SYN_FLOW) WORK_HOME=$(SYN_WORK)/$$unit FLOW_VARIANT=$$unit EQR_TOP=$$unit
+SYN_UNIT = $(SYN_FLOW) WORK_HOME=$(SYN_WORK)/$* FLOW_VARIANT=$* EQR_TOP=$* $(call unit_flow_size,$*)
 
-.PHONY: synth pnr syn-flow-check
+.PHONY: synth pnr syn-flow-check pnr-units
 
 syn-flow-check:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
@@ -28,11 +28,20 @@ synth: syn-flow-check
 	@$(SYN_FULL) RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=eqr_sta run
 	@python3 syn/check_reports.py $(SYN_WORK)/$(SYN_VARIANT)/reports/ihp-sg13g2/eqr/$(SYN_VARIANT)
 
-pnr: syn-flow-check
+pnr: syn-flow-check pnr-units
 	@for unit in $(PNR_UNITS); do \
-	  echo "pnr: placing and routing $$unit at the default build size"; \
-	  $(SYN_UNIT) || exit 1; \
-	  echo "pnr: timing $$unit at the slow and fast corners"; \
-	  $(SYN_UNIT) EQR_SIGNOFF=1 RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=eqr_sta run || exit 1; \
-	  python3 syn/check_reports.py --signoff $(SYN_WORK)/$$unit/reports/ihp-sg13g2/eqr/$$unit || exit 1; \
+	  $(MAKE) --no-print-directory pnr-$$unit || exit 1; \
 	done
+	@echo "pnr: laid out $(PNR_UNITS)"
+
+pnr-units:
+	@test -n "$(EQR_UNITS)" || { echo "pnr: no units found in rtl/eqr_top.sv"; exit 1; }
+	@test -z "$(filter-out $(EQR_UNITS),$(PNR_UNITS))" || \
+	  { echo "pnr: $(filter-out $(EQR_UNITS),$(PNR_UNITS)) is not a unit of eqr_top"; exit 1; }
+
+pnr-%: syn-flow-check
+	@echo "pnr: placing and routing $* at $(call unit_size,$*)"
+	@$(SYN_UNIT)
+	@echo "pnr: timing $* at the slow and fast corners"
+	@$(SYN_UNIT) EQR_SIGNOFF=1 RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=eqr_sta run
+	@python3 syn/check_reports.py --signoff $(SYN_WORK)/$*/reports/ihp-sg13g2/eqr/$*

@@ -1,18 +1,12 @@
 # Netlist tests of the laid-out units
 
-# Every laid-out unit, whichever layout run made its netlist
-NETLIST_UNITS ?= eqr_link eqr_stream eqr_sequencer eqr_host eqr_acq_front
+# Every unit under eqr_top must have its netlist tested, each at its layout size from
+# syn/units.mk
+NETLIST_UNITS ?= $(EQR_UNITS)
 NETLIST_WORK ?= $(SYN_WORK)
 NETLIST_BUILD := $(BUILD)/netlist
 CELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 SRAM_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
-
-# Build size of each unit's layout. The front is laid out at one tone, the others at the
-# default build size.
-NETLIST_SIZE := NUM_TONES=8 MAX_WINDOW=256 NUM_PEERS=7
-NETLIST_SIZE_eqr_acq_front := NUM_TONES=1 MAX_WINDOW=256 NUM_PEERS=7
-netlist_size = $(or $(NETLIST_SIZE_$(1)),$(NETLIST_SIZE))
-netlist_defines = $(addprefix -DEQR_,$(call netlist_size,$(1)))
 
 # Top-level scenario run with each unit's netlist in place of its RTL
 NETLIST_SCENARIO_eqr_link := link_exchange
@@ -20,6 +14,9 @@ NETLIST_SCENARIO_eqr_stream := backpressure
 NETLIST_SCENARIO_eqr_sequencer := feedback_latency
 NETLIST_SCENARIO_eqr_host := registers,access_after_reset
 NETLIST_SCENARIO_eqr_acq_front := cable_delay
+NETLIST_SCENARIO_eqr_demod := band_edge
+NETLIST_SCENARIO_eqr_integrator := early_first_cycle
+NETLIST_SCENARIO_eqr_discriminator := disc_edges
 
 netlist_file = $(NETLIST_WORK)/$(1)/results/ihp-sg13g2/eqr/$(1)/1_2_yosys.v
 
@@ -33,10 +30,19 @@ sram_models = $(if $(call sram_macros,$(1)),$(foreach macro,$(call sram_macros,$
 netlist-test: netlist-units $(addprefix netlist-reset-,$(NETLIST_UNITS)) $(addprefix netlist-top-,$(NETLIST_UNITS))
 	@echo "netlist-test: passed on $(NETLIST_UNITS)"
 
-# A unit that make pnr lays out but that has no netlist test fails the run
+# Fail for a unit under eqr_top that is left out or lacks a testbench or a scenario
 netlist-units:
-	@test -z "$(filter-out $(NETLIST_UNITS),$(PNR_UNITS))" || \
-	  { echo "netlist: no netlist test for $(filter-out $(NETLIST_UNITS),$(PNR_UNITS))"; exit 1; }
+	@test -n "$(EQR_UNITS)" || { echo "netlist: no units found in rtl/eqr_top.sv"; exit 1; }
+	@test -z "$(filter-out $(NETLIST_UNITS),$(EQR_UNITS))" || \
+	  { echo "netlist: $(filter-out $(NETLIST_UNITS),$(EQR_UNITS)) under eqr_top left out of NETLIST_UNITS"; exit 1; }
+	@failed=0; \
+	for unit in $(EQR_UNITS); do \
+	  test -f dv/netlist/$${unit}_netlist_tb.sv || { echo "netlist: no testbench for $$unit"; failed=1; }; \
+	done; \
+	[ $$failed -eq 0 ]
+	@test -z "$(strip $(foreach unit,$(EQR_UNITS),$(if $(NETLIST_SCENARIO_$(unit)),,$(unit))))" || \
+	  { echo "netlist: no top-level scenario for $(strip $(foreach unit,$(EQR_UNITS),$(if $(NETLIST_SCENARIO_$(unit)),,$(unit))))"; exit 1; }
+	@echo "netlist: every unit under eqr_top has a testbench and a scenario ($(EQR_UNITS))"
 
 netlist-present-%: syn-flow-check
 	@test -f $(call netlist_file,$*) || { echo "netlist: $(call netlist_file,$*) is missing, run make pnr first"; exit 1; }
@@ -45,8 +51,8 @@ netlist-present-%: syn-flow-check
 netlist-reset-%: netlist-present-%
 	@test -f dv/netlist/$*_netlist_tb.sv || { echo "netlist: no testbench for $*"; exit 1; }
 	@mkdir -p $(NETLIST_BUILD)
-	@echo "netlist: compiling the $* netlist with Icarus at $(call netlist_size,$*)"
-	@iverilog -g2012 -gno-specify -DFUNCTIONAL $(call netlist_defines,$*) -o $(NETLIST_BUILD)/$*.vvp rtl/eqr_pkg.sv \
+	@echo "netlist: compiling the $* netlist with Icarus at $(call unit_size,$*)"
+	@iverilog -g2012 -gno-specify -DFUNCTIONAL $(call unit_defines,$*) -o $(NETLIST_BUILD)/$*.vvp rtl/eqr_pkg.sv \
 	  $(call netlist_file,$*) $(CELL_VERILOG)/sg13g2_stdcell.v $(CELL_VERILOG)/sg13g2_udp.v \
 	  $(call sram_models,$(call netlist_file,$*)) dv/netlist/$*_netlist_tb.sv \
 	  2> $(NETLIST_BUILD)/$*_compile.log || { cat $(NETLIST_BUILD)/$*_compile.log; exit 1; }
@@ -71,6 +77,19 @@ netlist-top-%: netlist-present-%
 	@printf '`verilator_config\nlint_off -rule WIDTHTRUNC -file "$(SRAM_VERILOG)/*"\n' > $(NETLIST_BUILD)/sram_models.vlt
 	@echo "$(abspath $(NETLIST_BUILD))/sram_models.vlt" >> $(NETLIST_BUILD)/$*_top.f
 	@grep -v -x "rtl/sva/$*_sva.sv" $(SVA_F) > $(NETLIST_BUILD)/$*_sva.f
-	@echo "netlist: top-level scenario $(NETLIST_SCENARIO_$*) with the $* netlist at $(call netlist_size,$*)"
-	@$(MAKE) --no-print-directory tb-test $(call netlist_size,$*) TB_DIR=$(NETLIST_BUILD)/tb_$* VERILATOR="verilator +define+FUNCTIONAL" \
+	@echo "netlist: top-level scenario $(NETLIST_SCENARIO_$*) with the $* netlist at $(call unit_size,$*)"
+	@$(MAKE) --no-print-directory tb-test $(call unit_size,$*) TB_DIR=$(NETLIST_BUILD)/tb_$* VERILATOR="verilator +define+FUNCTIONAL" \
 	  TB_FILELISTS="$(NETLIST_BUILD)/$*_top.f $(NETLIST_BUILD)/$*_sva.f" SCENARIO=$(NETLIST_SCENARIO_$*)
+
+# Check a testbench on the unit's RTL in Verilator, which starts from random
+# values instead of X, so only the directed test means anything here
+netlist-rtl-%:
+	@test -f dv/netlist/$*_netlist_tb.sv || { echo "netlist: no testbench for $*"; exit 1; }
+	@mkdir -p $(NETLIST_BUILD)/rtl_$*
+	@echo "netlist: building the $* testbench on the RTL at $(call unit_size,$*)"
+	@$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+	  --timescale 1ns/1ps --top-module $*_netlist_tb --Mdir $(NETLIST_BUILD)/rtl_$* -o V$*_netlist_tb \
+	  --build-jobs $(TB_JOBS) $(call unit_defines,$*) -f $(RTL_F) dv/netlist/$*_netlist_tb.sv \
+	  > $(NETLIST_BUILD)/rtl_$*/build.log 2>&1 || { tail -40 $(NETLIST_BUILD)/rtl_$*/build.log; exit 1; }
+	@$(NETLIST_BUILD)/rtl_$*/V$*_netlist_tb +verilator+rand+reset+2 | tee $(NETLIST_BUILD)/rtl_$*/run.log
+	@grep -q "^netlist: $* PASSED" $(NETLIST_BUILD)/rtl_$*/run.log
