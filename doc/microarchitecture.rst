@@ -1132,8 +1132,37 @@ arithmetic that would meet it is proposed under `Proposed format changes`_.
 Layout
 ~~~~~~
 
-``make pnr`` lays out each unit of ``PNR_UNITS`` with the same configuration
-and constraints as ``make synth``. Every unit except the host gets a square die
+``make pnr`` lays out, one after the other, every unit that ``eqr_top``
+instantiates, with the same configuration and constraints as ``make synth``.
+The unit list is read from the instances in ``rtl/eqr_top.sv``, leaving out
+the reset synchronizer, and ``syn/units.mk`` gives each unit its build size.
+``make netlist-test`` reads the same file, so a netlist is always tested at
+the size it was laid out at. You can lay out a subset by naming it in
+``PNR_UNITS`` (for example ``make pnr PNR_UNITS=eqr_link``), or one unit with
+``make pnr-eqr_link``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - NUM_TONES
+     - MAX_WINDOW
+     - NUM_PEERS
+   * - ``eqr_acq_front``, ``eqr_demod``, ``eqr_integrator``,
+       ``eqr_discriminator``
+     - 1
+     - 256
+     - 7
+   * - ``eqr_sequencer``, ``eqr_host``, ``eqr_stream``, ``eqr_link``
+     - 8
+     - 256
+     - 7
+
+The four datapath units are laid out at one tone because their size grows
+with the tone count, and even at one tone ``make synth SYN_VARIANT=eqr_demod
+EQR_TOP=eqr_demod EQR_NUM_TONES=1`` gives 84,354 cells for the demodulator.
+
+Every unit except the host gets a square die
 from 35% core utilization, with the core 20 um inside the die. The host has
 4,417 port bits, so it gets a 2,200 um die with the core 20 um inside, and its
 pins are placed at least 4 tracks apart. The flow places the SRAM macros with
@@ -1312,12 +1341,15 @@ Netlist test
 ~~~~~~~~~~~~
 
 You run ``make netlist-test`` after ``make pnr``. It reads the synthesized
-netlist of every laid-out unit from the layout build folder (``NETLIST_WORK``
-selects another one) and fails if a netlist is missing. Netlists are never
-committed. The front is laid out alone at one tone, so its netlist is compiled
-and its scenario built at that size. ``NETLIST_SIZE`` in
-``dv/netlist/netlist.mk`` holds the default build size, and a unit laid out at
-another size has its own ``NETLIST_SIZE_<unit>``.
+netlist of every unit under ``eqr_top`` from the layout build folder
+(``NETLIST_WORK`` selects another one) and fails if a netlist is missing.
+Netlists are never committed. Each netlist is compiled, and its scenario
+built, at the unit's layout size from ``syn/units.mk``. The test fails before
+it starts when a unit under ``eqr_top`` is left out of ``NETLIST_UNITS``, has
+no testbench in ``dv/netlist`` or has no ``NETLIST_SCENARIO_<unit>``.
+``make netlist-rtl-<unit>`` runs a unit's testbench on its RTL in Verilator,
+so that you can check a testbench before a netlist exists. Verilator starts
+from random values instead of X, so only the directed test counts there.
 
 For each unit, an Icarus testbench in ``dv/netlist`` loads the netlist with the
 SG13G2 cell and SRAM models and ``-gno-specify``, so every register starts at
@@ -1360,15 +1392,45 @@ stage-4 lane masks, the window-cycle index, first and last bits and tag, the
 corrected lanes of every tone, the sample flags, the product load flags, the
 raw capture samples, the null windows and the error increments. Expected
 values come from the IQ correction, Readout windows, Null windows and Error
-counters sections of the interface specification. The unit list is
-``NETLIST_UNITS`` in ``dv/netlist/netlist.mk``, and the test fails when a unit
-that ``make pnr`` lays out has no netlist test.
+counters sections of the interface specification.
+
+The demodulator testbench builds the quarter-wave table and slopes from their
+formulas in the NCO section of the interface specification, and computes
+every window-cycle value bit-exactly from the NCO and Mixing and window cycles
+sections. It drives the stage-4 lanes, masks and flags as the front would,
+with the timestamp three cycles ahead of the lanes, and places windows whose
+first sample is on each of the four lanes, two of them back to back. It runs a
+random tone, a tone at the band edge (F = 2^31), phase 0 with F = 0, where the
+cosine is held at 524287, and a slow tone through all four quadrants with
+full-scale lanes. The timestamp wraps at 2^48 inside every run. Each cycle it
+checks the window-cycle index, first and last bits, tag and sample flags and
+both components of D.
+
+The integrator testbench writes the kernel tables through the host port, swaps
+the banks and reads the shadow bank back while windows run. It checks every
+result's sum, index, shot, flags and early-decision bits against sums and
+threshold compares computed in the testbench from the Integration and Early
+decision sections of the interface specification. The runs cover full
+windows back to back, early decisions at shifts 23 and 63, a minimum length
+of 0 and one past the window, sums exactly equal to either threshold, a swap
+with no table written, which must keep the active kernels, and full-scale
+weights and data over a window of MAX_WINDOW cycles.
+
+The discriminator testbench runs six calibrations with 400 results each, in
+bursts and back to back. The first has three boundaries 120 degrees apart and
+the others are random, with shifts of 0 and 63 and a guard at its largest
+value among them. Expected results come from the Discrimination section of the
+interface specification, computed exactly in the testbench, and every eighth
+result is drawn so that its margin lies within the rounding allowance above
+the guard. It also checks the outlier and guard increments on
+``disc_err_o``.
 
 The top-level testbench then runs one scenario with the unit's netlist in place
 of its RTL (``link_exchange`` for the link, ``backpressure`` for the stream,
 ``feedback_latency`` for the sequencer, ``registers`` and
-``access_after_reset`` for the host, ``cable_delay`` at one tone for the
-front).
+``access_after_reset`` for the host, and, at one tone, ``cable_delay`` for the
+front, ``band_edge`` for the demodulator, ``early_first_cycle`` for the
+integrator and ``disc_edges`` for the discriminator).
 Verilator ignores specify blocks, and it does not give sequential UDPs the
 timing of nonblocking assignments, so the link netlist advanced a counter twice
 on one edge. ``dv/netlist/cell_models.py``
@@ -1400,6 +1462,15 @@ registers with nonblocking assignments.
    * - ``eqr_acq_front`` (one tone), present RTL
      - passed, 8,371 checks
      - ``cable_delay`` passed
+   * - ``eqr_demod`` (one tone)
+     - passed, 18,651 checks
+     - ``band_edge`` passed
+   * - ``eqr_integrator`` (one tone)
+     - passed, 25,801 checks
+     - ``early_first_cycle`` passed
+   * - ``eqr_discriminator`` (one tone)
+     - not run, no netlist yet
+     - not run
 
 Every row comes from ``make netlist-test``. The host's and the stream's rows
 are for the netlists of ``make synth SYN_VARIANT=eqr_host EQR_TOP=eqr_host``
@@ -1413,6 +1484,20 @@ The link's row is for the netlist of its completed layout of the present
 RTL, with the registered queue heads. The second front row is for the netlist of
 ``make synth SYN_VARIANT=eqr_acq_front EQR_TOP=eqr_acq_front
 EQR_NUM_TONES=1`` on the present RTL, run the same way.
+The demodulator's row is for the netlist of ``make synth SYN_VARIANT=eqr_demod
+EQR_TOP=eqr_demod EQR_NUM_TONES=1`` and the integrator's for the synthesis in
+its layout run at one tone, both on the present RTL, each run with
+``make netlist-reset-<unit>`` and ``make netlist-top-<unit>``, the two steps
+of ``make netlist-test`` for one unit.
+
+On the RTL, ``make netlist-rtl-<unit>`` passes the demodulator's testbench
+(18,651 checks) and the integrator's (25,801 checks). The discriminator's
+fails 227 of its 88,138 checks, all on the GUARD flag and the confidence
+code. The present RTL sets GUARD on a margin below ``guard`` instead of
+``guard + 6``, and gives a result with GUARD a confidence of 1 to 3 when
+``conf_lo`` or ``conf_hi`` is at or below the margin, while the
+Discrimination section of the interface specification gives it 0. With those
+two rules reverted in the testbench's reference, every check passes.
 
 The four failures of the layout run's front netlist are one fault of its RTL.
 That front raised OVERRANGE and GAP on ``acq_err_o`` 5 cycles after the port
