@@ -1199,6 +1199,102 @@ static void test_timeout_path(void) {
   }
 }
 
+/* The fault report program with every result an outlier. The readout leaves at R, the result is in
+   the slot at R + 45 and the WAIT starts delay cycles before that. The BRANCH repeats once on c2 with
+   limit 1, so the second pass finds c2 at the limit */
+#define REPEAT_FALL_CHANNEL 6
+#define REPEAT_POLICY_CHANNEL 2
+#define REPEAT_TAKEN_CHANNEL 3
+#define REPEAT_RESULT 45
+
+static void test_repeat_policies(void) {
+  printf("sequencer: joined BRANCH repeat policies for every WAIT completion delay\n");
+  static const int delays[] = {-3, 0, 1, 2, 3, 4, 9};
+  static const unsigned policies[] = {EQR_POLICY_REPEAT_THEN_ABORT, EQR_POLICY_REPEAT_THEN_DEFAULT};
+  for (int p = 0; p < 2; p++) {
+    for (int c = 0; c < (int)(sizeof(delays) / sizeof(delays[0])); c++) {
+      int delay = delays[c];
+      start_from_reset();
+      load_calibration(0);
+      apb(1, EQR_RADIUS2_LO(0), 0, NULL);
+      apb(1, EQR_RADIUS2_HI(0), 0, NULL);
+      apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+      run(4);
+      uint64_t program[] = {
+          setref_now(10),
+          measure(0, 32),
+          EQR_F_OP(EQR_OP_SETREF) | EQR_F_T(REPEAT_RESULT - 1 - delay),
+          waituntil(0),
+          wait_tone(60, 9),
+          EQR_F_OP(EQR_OP_BRANCH) | EQR_F_POLICY(policies[p]) | EQR_F_LIMIT(1) | EQR_F_COUNTER(2) |
+              EQR_F_REPEAT_TARGET(0) | EQR_F_POLICY_TARGET(7) | EQR_F_TAKEN_TARGET(7),
+          trig_rtime(REPEAT_FALL_CHANNEL, 3),
+          trig_rtime(REPEAT_POLICY_CHANNEL, 4),
+          op_word(EQR_OP_HALT),
+          trig_rtime(REPEAT_TAKEN_CHANNEL, 3),
+          op_word(EQR_OP_HALT),
+      };
+      load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+      int64_t start_ts = start_program(0);
+      run(300);
+
+      /* Collect the readouts (channel 1) and the path triggers */
+      int64_t readout[4] = {-1, -1, -1, -1};
+      int64_t policy_ts = -1;
+      int readouts = 0, policy = 0, others = 0;
+      int64_t ts;
+      int channel, waveform, offset;
+      while (eqr_model_pop_trigger(&ts, &channel, &waveform, &offset)) {
+        if (channel == 1) {
+          if (readouts < 4) readout[readouts] = ts;
+          readouts++;
+        } else if (channel == REPEAT_POLICY_CHANNEL) {
+          policy_ts = ts;
+          policy++;
+        } else {
+          others++;
+        }
+      }
+
+      /* Work out both passes from the execution timing rules */
+      int64_t first = start_ts + 13;
+      int64_t start = first + REPEAT_RESULT - delay;
+      int64_t done = delay > 0 ? first + REPEAT_RESULT : start;
+      int64_t successor = delay > 0 ? (done + 1 > start + 5 ? done + 1 : start + 5) : start + 3;
+      int64_t second = successor + 10;
+      int64_t start2 = second + REPEAT_RESULT - delay;
+      int64_t done2 = delay > 0 ? second + REPEAT_RESULT : start2;
+      int64_t rtime2 = done2 > start2 + 4 ? done2 : start2 + 4;
+
+      char when[48], text[96];
+      const char *name = p ? "REPEAT_THEN_DEFAULT" : "REPEAT_THEN_ABORT";
+      if (delay < 0)
+        snprintf(when, sizeof(when), "result %d cycles before the WAIT", -delay);
+      else
+        snprintf(when, sizeof(when), "result %d cycles after the WAIT start", delay);
+      snprintf(text, sizeof(text), "%s, %s: two passes", name, when);
+      check_value(readouts, 2, text);
+      snprintf(text, sizeof(text), "%s, %s: second readout", name, when);
+      check_value(readout[1] - first, second - first, text);
+      check_value(readout[0] - start_ts, 13, "first readout at start + 13");
+      check_value(others, 0, "no fall-through or taken trigger");
+      uint32_t status = read_status();
+      if (p == 0) {
+        check_value(policy, 0, "no policy_target trigger after the abort");
+        check_abort(status, EQR_ABORT_FLAGGED, 5, name);
+        uint32_t count;
+        apb(0, (int)EQR_ERR(EQR_ERR_ABORTED), 0, &count);
+        check_value(count, 1, "ABORTED counted once");
+      } else {
+        check_value(policy, 1, "one policy_target trigger");
+        snprintf(text, sizeof(text), "%s, %s: policy_target trigger", name, when);
+        check_value(policy_ts - second, rtime2 + 4 - second, text);
+        check_value(status & 3, EQR_STATE_HALTED, "program halted");
+      }
+    }
+  }
+}
+
 /* A trigger in the output register at a jump, and a passed trigger holding the queue head */
 static void test_jump_passed_head(void) {
   printf("sequencer: passed trigger at the queue head after a forward jump\n");
@@ -1865,6 +1961,7 @@ int main(void) {
   test_timebase_at_start();
   test_timebase_discard();
   test_timeout_path();
+  test_repeat_policies();
   test_jump_passed_head();
   test_abort_meetings();
   test_registers();
