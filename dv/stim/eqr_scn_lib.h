@@ -145,6 +145,8 @@ extern const struct scenario eqr_read_timing_scenarios[];
 extern const int eqr_read_timing_scenario_count;
 extern const struct scenario eqr_linkdelay_scenarios[];
 extern const int eqr_linkdelay_scenario_count;
+extern const struct scenario eqr_repeat_scenarios[];
+extern const int eqr_repeat_scenario_count;
 
 /* Checks and the op list */
 void check(int condition, const char *what);
