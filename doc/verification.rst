@@ -289,6 +289,30 @@ on record order, counters or program outcome.
        delay written right after a jump or after the reset release, with the
        port enabled next, counts in the ignored cycles. A reset clears the
        register
+   * - ``repeat_wait_one_cycle``
+     - A tone WAIT whose result reaches the slots one cycle after the WAIT
+       starts, joined to a REPEAT_THEN_ABORT BRANCH on c2 with limit 1, with
+       every result flagged OUTLIER (RADIUS2 = 0). The first pass must jump
+       to ``repeat_target`` 5 cycles after the WAIT started, and the second
+       must abort with cause FLAGGED at the BRANCH, count one ABORTED and
+       issue no trigger on the policy or taken path
+   * - ``repeat_peer_second_cycle``
+     - The same program with a WAIT on a peer whose flagged frame becomes
+       visible in the WAIT's second cycle
+   * - ``repeat_default_at_limit``
+     - A REPEAT_THEN_DEFAULT BRANCH joined to a WAIT done one cycle after
+       its start, on tones and on a peer, whose counter an earlier pass
+       through another WAIT (done 9 cycles after its start, placed after it
+       in the program) has brought to the limit. It must reset the counter
+       and jump to ``policy_target``, which a later REPEAT_THEN_DEFAULT
+       BRANCH with limit 1 on the same counter shows by repeating
+   * - ``repeat_sweep_tone``, ``repeat_sweep_peer``
+     - Both repeat policies with the counter below the limit (limit 2, three
+       passes) and at it, for results that arrive 5 cycles before the WAIT,
+       in its start cycle and 1, 2, 3, 4, 5 and 9 cycles after it. Every
+       pass is checked for its path, its RTIME and the cycle of its
+       successor, every abort for its cause and address, and every
+       ``policy_target`` for a reset counter
 
 Known weaknesses
 ^^^^^^^^^^^^^^^^
