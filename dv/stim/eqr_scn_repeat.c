@@ -390,10 +390,13 @@ static void check_generated_run(int index) {
   int seen = triggers_of(READOUT_CHANNEL, index, readout, order, MAX_SEEN);
   int same = seen == count;
   for (int pass = 0; same && pass < count; pass++) same = order[pass] == expected[pass];
-  checkf(same, "run %d: %d passes, expected %d in section order", index, seen, count);
   if (!same) {
+    char seen_text[3 * MAX_SEEN + 1] = "";
+    char expected_text[3 * MAX_SEEN + 1] = "";
     for (int pass = 0; pass < seen && pass < MAX_SEEN; pass++)
-      report("run %d: pass %d read out section %d at %lld", index, pass, order[pass], (long long)readout[pass]);
+      snprintf(seen_text + 2 * pass, 3, " %d", order[pass]);
+    for (int pass = 0; pass < count; pass++) snprintf(expected_text + 2 * pass, 3, " %d", expected[pass]);
+    checkf(0, "run %d: passes read out sections%s, expected%s", index, seen_text, expected_text);
     return;
   }
 
