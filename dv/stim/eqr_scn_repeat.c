@@ -1,7 +1,6 @@
 /* Eder-QRS repeat policy scenarios */
 #include <stdint.h>
 #include <stdio.h>
-#include <string.h>
 
 #include "eqr_scn_lib.h"
 
@@ -41,7 +40,7 @@
 #define PROBE_DELAY 9
 #define PRESET_LIMIT 15
 
-/* Result here before the WAIT starts */
+/* Result in the slots 5 cycles before the WAIT starts */
 #define ALREADY_THERE (-5)
 
 struct repeat_run {
@@ -307,10 +306,12 @@ static void generated_run(const struct repeat_run *run) {
 
   /* Bring the counter to 1 through a WAIT that completes later, then enter section 0 */
   int preset_pc = section_address(PRESET_SECTION, sections);
-  uint64_t preset_branch = ins_branch_repeat(EQR_POLICY_REPEAT_THEN_DEFAULT, PRESET_LIMIT, run->counter,
-                                             preset_pc + SECTION_REPEAT, policy_pc, taken_pc);
-  put_section(program, preset_pc, run, index << 3 | PRESET_SECTION, PRESET_DELAY, preset_branch, timeout_pc);
-  program[preset_pc + SECTION_WORDS] = ins_jump(0);
+  if (run->preset) {
+    uint64_t preset_branch = ins_branch_repeat(EQR_POLICY_REPEAT_THEN_DEFAULT, PRESET_LIMIT, run->counter,
+                                               preset_pc + SECTION_REPEAT, policy_pc, taken_pc);
+    put_section(program, preset_pc, run, index << 3 | PRESET_SECTION, PRESET_DELAY, preset_branch, timeout_pc);
+    program[preset_pc + SECTION_WORDS] = ins_jump(0);
+  }
 
   /* Policy path, then a probe that repeats only when the counter was reset */
   program[policy_pc] = ins_trig(BASE_RTIME, 4, POLICY_CHANNEL, block, 0);
