@@ -447,7 +447,15 @@ static void check_generated_run(int index) {
 static void finish_generated(void) {
   int readouts = seen_triggers_on(READOUT_CHANNEL, -1, 0);
   checkf(readouts == scenario_shots, "%d readout triggers, expected %d", readouts, scenario_shots);
-  for (int index = 0; index < run_count; index++) check_generated_run(index);
+  for (int index = 0; index < run_count; index++) {
+    int64_t times[1];
+    int sections[1];
+    if (triggers_of(READOUT_CHANNEL, index, times, sections, 1) == 0) {
+      checkf(0, "runs %d to %d never read out, so they did not run", index, run_count - 1);
+      break;
+    }
+    check_generated_run(index);
+  }
   report("%d runs checked", run_count);
 }
 
