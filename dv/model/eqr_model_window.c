@@ -195,7 +195,20 @@ int eqr_window_arm(int64_t trig_time, int offset, int length, unsigned tones, in
 
 void eqr_window_discard(int index, unsigned cause) {
   struct window *w = eqr_window_at(index);
-  if (w->status == WIN_QUEUED) make_null(index, cause);
+  if (w->status == WIN_QUEUED) {
+    make_null(index, cause);
+    return;
+  }
+
+  /* Release a queued COLLISION window with the discarded windows, as it would otherwise hold the queue
+     head until its own first sample */
+  if (w->status == WIN_NULL && w->null_cause == FLAG_COLLISION && w->queue_left < 0) {
+    int64_t released = retire_tick(w, eqr_m.tick + 2);
+    if (released < w->queue_ready) {
+      w->queue_ready = released;
+      w->paced_by_sample = 0;
+    }
+  }
 }
 
 /* Called in the jump cycle with detected set, and again in the second cycle after it */
