@@ -94,6 +94,7 @@ static int aborts;
 static int lates;
 static int orders;
 static int collisions;
+static int collisions_released;
 static int readouts_left;
 static int scenario_tones;
 static int occupancy_seen[5];
@@ -130,6 +131,7 @@ static void load_calibration_delay(int delay_cycles, int delay_samples) {
   lates = 0;
   orders = 0;
   collisions = 0;
+  collisions_released = 0;
   readouts_left = 0;
   memset(occupancy_seen, 0, sizeof occupancy_seen);
   memset(phase_seen, 0, sizeof phase_seen);
@@ -288,6 +290,13 @@ static void classify(struct flush_plan *plan) {
       if (window->collide) {
         window->kind = KIND_COLLISION;
         ready = window->first + 1;
+
+        /* A COLLISION window whose trigger the flush discards leaves with the discarded windows */
+        int released = window->exec + 3 > plan->at + 2 ? window->exec + 3 : plan->at + 2;
+        if (!window->left && released < ready) {
+          ready = released;
+          collisions_released++;
+        }
       } else if (window->left) {
         window->kind = KIND_REAL;
         ready = window->first + 1;
@@ -720,6 +729,7 @@ static void finish_flush(void) {
 
   int readouts = seen_triggers_on(READOUT_CHANNEL, -1, 0);
   checkf(readouts == readouts_left, "%d readout triggers left, expected %d", readouts, readouts_left);
+  report("COLLISION windows released by a flush before their first sample: %d", collisions_released);
   report("flush occupancy reached: 0 in %d runs, 1 in %d, 2 in %d, 3 in %d, 4 in %d", occupancy_seen[0],
          occupancy_seen[1], occupancy_seen[2], occupancy_seen[3], occupancy_seen[4]);
   for (int occupancy = 1; occupancy <= 4; occupancy++)
@@ -921,6 +931,28 @@ static void build_window_flush_collision(void) {
       add_window(plan, 140, 1, 32, mask_variant(item + 1), -1);
       add_window(plan, 80, 2, 32, mask_variant(item + 2), -1);
       add_window(plan, 200, 3, 32, mask_variant(item + 3), -1);
+      run_plan(plan);
+    }
+  }
+  finish_counters();
+}
+
+/* COLLISION windows whose triggers a flush discards: one inside the head, and one inside the next window,
+   which becomes ABORTED. The head's trigger has left unless the flush comes 8 cycles after the first TREF.
+   Both COLLISION windows leave with the discarded windows, one per cycle after the head, and never wait for
+   their own first samples. */
+static void build_window_flush_discard(void) {
+  load_calibration();
+  static const int discard_kinds[4] = {FLUSH_PROGRAM, FLUSH_STOP, FLUSH_LATE, FLUSH_ORDER};
+  static const int discard_at[3] = {8, 20, 35};
+  for (int item = 0; item < 4; item++) {
+    for (int index = 0; index < 3; index++) {
+      struct flush_plan *plan = new_plan(discard_kinds[item], discard_at[index], (item + index) % 3);
+      snprintf(plan->title, sizeof plan->title, "COLLISION windows with their triggers discarded");
+      struct window_plan *head = add_window(plan, FLUSH_FIRST, 0, 64, mask_variant(item), -1);
+      add_window(plan, FLUSH_FIRST + 24, 1, 32, mask_variant(item + 1), -1);
+      struct window_plan *next = add_window(plan, time_after(head->end, 0), 2, 32, mask_variant(item + 2), -1);
+      add_window(plan, next->t + 8, 3, 32, mask_variant(item + 3), -1);
       run_plan(plan);
     }
   }
@@ -1458,6 +1490,267 @@ static void finish_collision_flush_same(void) {
   }
 }
 
+/* A window W armed after a flush that discarded the trigger of a COLLISION window C. C was judged inside
+   the long window A, and both triggers are discarded, so C leaves with the discarded windows and W opens on
+   its own first sample. The cable delay is 0. */
+#define DISCARD_LEAD 20
+#define DISCARD_A_T 2000
+#define DISCARD_A_LENGTH (EQR_MAX_WINDOW < 256 ? EQR_MAX_WINDOW : 256)
+#define DISCARD_C_T (DISCARD_A_T + DISCARD_A_LENGTH / 2)
+#define DISCARD_SHORT 32
+#define DISCARD_STALL_T 1000
+#define DISCARD_STOP_AT 12
+#define DISCARD_SETTLE 40
+#define DISCARD_RESTART_PC 32
+#define DISCARD_W_LEAD 60
+#define DISCARD_TIMEOUT 3000
+#define DISCARD_MARK 0x50
+#define DISCARD_HALT_LIMIT 8000
+
+static unsigned discard_shot;
+
+/* Expect the datapath idle and NEXT_SHOT writable once every window has left */
+static void expect_idle_datapath(unsigned next) {
+  idle(DISCARD_SETTLE);
+  expect_reg(EQR_STATUS, 0, EQR_STATUS_BUSY);
+  expect_write_ok(EQR_NEXT_SHOT, next & 0xFFFFu);
+  expect_reg(EQR_NEXT_SHOT, next & 0xFFFFu, 0xFFFFFFFFu);
+}
+
+static void build_collision_discard(int kind) {
+  load_calibration_delay(0, 0);
+  int mask = all_tones(scenario_tones);
+  discard_shot = next_shot;
+  next_shot += 3;
+  collisions++;
+  aborts += kind != FLUSH_STOP;
+  lates += kind == FLUSH_LATE;
+
+  /* Arm A and C, then abort or stall */
+  uint64_t first[8];
+  int count = 0;
+  first[count++] = ins_setref(BASE_NOW, DISCARD_LEAD);
+  first[count++] = ins_measure(BASE_TREF, DISCARD_A_T, 0, 0, mask, DISCARD_A_LENGTH);
+  first[count++] = ins_measure(BASE_TREF, DISCARD_C_T, 0, 1, mask, DISCARD_SHORT);
+  if (kind == FLUSH_STOP) {
+    first[count++] = ins_waituntil(DISCARD_STALL_T);
+  } else {
+    first[count++] = ins_setref(BASE_NOW, 0);
+    first[count++] = kind == FLUSH_LATE ? ins_trig(BASE_TREF, 0, MARKER_CHANNEL, ORDER_MARK, 0) : EQR_F_OP(15);
+  }
+  first[count++] = ins_halt();
+
+  /* Arm W and wait on it */
+  uint64_t second[8];
+  int words = 0;
+  second[words++] = ins_setref(BASE_NOW, DISCARD_W_LEAD);
+  second[words++] = ins_measure(BASE_TREF, 0, 0, 2, mask, DISCARD_SHORT);
+  second[words++] = ins_wait(2, mask, DISCARD_TIMEOUT, DISCARD_RESTART_PC + 5);
+  second[words++] = ins_trig(BASE_RTIME, 3, MARKER_CHANNEL, DISCARD_MARK, 0);
+  second[words++] = ins_halt();
+  second[words++] = ins_irq(FAIL_CODE);
+  second[words++] = ins_halt();
+
+  static char line[120];
+  snprintf(line, sizeof line, "%s with a COLLISION window queued behind the window it collides with",
+           flush_names[kind]);
+  note(line);
+  load_program(first, count);
+  for (int index = 0; index < words; index++) write_word(EQR_PROG(DISCARD_RESTART_PC + index), second[index]);
+  write_reg(EQR_START_PC, 0);
+  write_reg(EQR_CTRL, EQR_CTRL_START);
+  host = 0;
+
+  /* Stop the program in its WAITUNTIL */
+  if (kind == FLUSH_STOP) {
+    host_until(DISCARD_STOP_AT - 2);
+    host_write(EQR_CTRL, EQR_CTRL_STOP);
+  }
+  idle(4);
+  wait_halt(DISCARD_HALT_LIMIT, kind == FLUSH_STOP ? EQR_STATE_STOPPED : EQR_STATE_ABORTED);
+  expect_state(kind == FLUSH_STOP ? EQR_STATE_STOPPED : EQR_STATE_ABORTED,
+               kind == FLUSH_LATE ? EQR_ABORT_LATE : kind == FLUSH_PROGRAM ? EQR_ABORT_PROGRAM : EQR_ABORT_NONE);
+
+  /* Restart once A and C have left */
+  expect_idle_datapath(next_shot - 1);
+  write_reg(EQR_START_PC, DISCARD_RESTART_PC);
+  write_reg(EQR_CTRL, EQR_CTRL_START);
+  idle(4);
+  wait_halt(DISCARD_HALT_LIMIT, EQR_STATE_HALTED);
+  expect_idle_datapath(next_shot);
+  drain(30000);
+
+  expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
+  expect_reg(EQR_ERR(EQR_ERR_COLLISION), (uint32_t)collisions, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_ABORTED), (uint32_t)aborts, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_LATE), (uint32_t)lates, 0xFFFFFFFFu);
+  expected_records = 3 * popcount(mask);
+}
+
+static void build_collision_discard_late(void) { build_collision_discard(FLUSH_LATE); }
+static void build_collision_discard_program(void) { build_collision_discard(FLUSH_PROGRAM); }
+static void build_collision_discard_stop(void) { build_collision_discard(FLUSH_STOP); }
+
+static void finish_collision_discard(void) {
+  int mask = all_tones(scenario_tones);
+  check_shot(0, discard_shot, mask, KIND_ABORTED, DISCARD_A_LENGTH);
+  check_shot(0, discard_shot + 1, mask, KIND_COLLISION, DISCARD_SHORT);
+  check_shot(0, discard_shot + 2, mask, KIND_REAL, DISCARD_SHORT);
+
+  /* Only W's readout trigger leaves, and the WAIT on W completes when its last result reaches the slots */
+  int64_t readout = -1;
+  int64_t marker = -1;
+  int readouts = seen_triggers_on(READOUT_CHANNEL, -1, &readout);
+  int markers = seen_triggers_on(MARKER_CHANNEL, DISCARD_MARK, &marker);
+  checkf(readouts == 1, "%d readout triggers left, expected 1", readouts);
+  int64_t expected = readout + DISCARD_SHORT - 1 + RESULT_DELAY + 3;
+  checkf(markers == 1 && marker == expected, "%d markers, first at ts %lld, expected one at %lld (W starts at %lld)",
+         markers, (long long)marker, (long long)expected, (long long)readout);
+}
+
+/* Windows queued behind a real window A whose readout trigger has left, with a long cable delay: C inside A,
+   B after A and D inside B. The flush discards the triggers of C, B and D, so all three become null and leave
+   one per cycle behind A, from the cycle after A leaves. Each run waits on one of them, and the TRIG at
+   RTIME + 3 shows the cycle in which its null result reaches the slots. A window W armed afterwards opens. */
+#define ORDER_DELAY 150
+#define ORDER_A_T 10
+#define ORDER_A_LENGTH 64
+#define ORDER_C_T 40
+#define ORDER_B_T 80
+#define ORDER_D_T 90
+#define ORDER_FLUSH_AT 20
+#define ORDER_W_LEAD 10
+#define ORDER_WAIT_TIMEOUT 1000
+#define ORDER_MARK_NULL 0x58
+#define ORDER_MARK_W 0x68
+#define ORDER_WINDOWS 4
+#define ORDER_RUNS 9
+
+struct order_run {
+  int kind;
+  int target;
+  unsigned shot;
+};
+
+static struct order_run order_runs[ORDER_RUNS];
+static const int order_kinds[ORDER_WINDOWS] = {KIND_REAL, KIND_COLLISION, KIND_ABORTED, KIND_COLLISION};
+static const int order_lengths[ORDER_WINDOWS] = {ORDER_A_LENGTH, DISCARD_SHORT, DISCARD_SHORT, DISCARD_SHORT};
+
+static void build_collision_discard_order(void) {
+  load_calibration_delay(ORDER_DELAY, 0);
+  int mask = all_tones(scenario_tones);
+  static const int kinds[3] = {FLUSH_PROGRAM, FLUSH_LATE, FLUSH_STOP};
+  static const int times[ORDER_WINDOWS] = {ORDER_A_T, ORDER_C_T, ORDER_B_T, ORDER_D_T};
+  for (int number = 0; number < ORDER_RUNS; number++) {
+    struct order_run *run = &order_runs[number];
+    run->kind = kinds[number % 3];
+    run->target = 1 + number / 3;
+    run->shot = next_shot;
+    next_shot += ORDER_WINDOWS + 1;
+    collisions += 2;
+    aborts += run->kind != FLUSH_STOP;
+    lates += run->kind == FLUSH_LATE;
+
+    /* Arm A, C, B and D, then flush while A's trigger has left and the others are queued */
+    uint64_t first[12];
+    int count = 0;
+    for (int index = 0; index < ORDER_WINDOWS; index++)
+      first[count++] = ins_measure(BASE_TREF, (uint32_t)times[index], 0, index, mask, order_lengths[index]);
+    if (run->kind == FLUSH_STOP) {
+      first[count++] = ins_waituntil(DISCARD_STALL_T);
+    } else {
+      first[count++] = ins_waituntil(ORDER_FLUSH_AT - 1);
+      first[count++] =
+          run->kind == FLUSH_LATE ? ins_trig(BASE_TREF, 0, MARKER_CHANNEL, ORDER_MARK, 0) : EQR_F_OP(15);
+    }
+    first[count++] = ins_halt();
+
+    /* Wait on the target's null result, then arm W and wait on it */
+    uint64_t second[12];
+    int words = 0;
+    int fail = 8;
+    second[words++] = ins_set(4, (int)((run->shot + (unsigned)run->target) & 0xFFFF));
+    second[words++] = ins_wait(4, mask, ORDER_WAIT_TIMEOUT, DISCARD_RESTART_PC + fail);
+    second[words++] = ins_trig(BASE_RTIME, 3, MARKER_CHANNEL, ORDER_MARK_NULL + number, 0);
+    second[words++] = ins_setref(BASE_NOW, ORDER_W_LEAD);
+    second[words++] = ins_measure(BASE_TREF, 0, 0, 5, mask, DISCARD_SHORT);
+    second[words++] = ins_wait(5, mask, ORDER_WAIT_TIMEOUT, DISCARD_RESTART_PC + fail);
+    second[words++] = ins_trig(BASE_RTIME, 3, MARKER_CHANNEL, ORDER_MARK_W + number, 0);
+    second[words++] = ins_halt();
+    second[words++] = ins_irq(FAIL_CODE);
+    second[words++] = ins_halt();
+
+    static char line[ORDER_RUNS][120];
+    static const char *const targets[ORDER_WINDOWS] = {"A", "C (COLLISION)", "B (ABORTED)", "D (COLLISION)"};
+    snprintf(line[number], sizeof line[number], "run %d: %s, WAIT on %s behind the real head", number,
+             flush_names[run->kind], targets[run->target]);
+    note(line[number]);
+    load_program(first, count);
+    for (int index = 0; index < words; index++) write_word(EQR_PROG(DISCARD_RESTART_PC + index), second[index]);
+    write_reg(EQR_START_PC, 0);
+    write_reg(EQR_CTRL, EQR_CTRL_START);
+    host = 0;
+
+    /* Flush, then restart in the next access */
+    host_write(EQR_START_PC, DISCARD_RESTART_PC);
+    if (run->kind == FLUSH_STOP) {
+      host_until(ORDER_FLUSH_AT - 2);
+      host_write(EQR_CTRL, EQR_CTRL_STOP);
+    }
+    host_until(ORDER_FLUSH_AT);
+    host_write(EQR_CTRL, EQR_CTRL_START);
+    idle(4);
+    wait_halt(DISCARD_HALT_LIMIT, EQR_STATE_HALTED);
+    expect_idle_datapath(next_shot);
+    drain(30000);
+  }
+
+  expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
+  expect_reg(EQR_ERR(EQR_ERR_COLLISION), (uint32_t)collisions, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_ABORTED), (uint32_t)aborts, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_LATE), (uint32_t)lates, 0xFFFFFFFFu);
+  expected_records = ORDER_RUNS * (ORDER_WINDOWS + 1) * popcount(mask);
+}
+
+/* Readout trigger of a run, counted over the whole scenario */
+static int64_t readout_at(int position) {
+  int seen = 0;
+  for (int index = 0; index < seen_trigger_count(); index++) {
+    const struct eqr_stim_trigger_seen *entry = seen_trigger_at(index);
+    if (entry->channel != READOUT_CHANNEL) continue;
+    if (seen++ == position) return entry->ts;
+  }
+  return -1;
+}
+
+static void finish_collision_discard_order(void) {
+  int mask = all_tones(scenario_tones);
+  int readouts = seen_triggers_on(READOUT_CHANNEL, -1, 0);
+  checkf(readouts == 2 * ORDER_RUNS, "%d readout triggers left, expected %d", readouts, 2 * ORDER_RUNS);
+  for (int number = 0; number < ORDER_RUNS; number++) {
+    const struct order_run *run = &order_runs[number];
+    for (int index = 0; index < ORDER_WINDOWS; index++)
+      check_shot(number, run->shot + (unsigned)index, mask, order_kinds[index], order_lengths[index]);
+    check_shot(number, run->shot + ORDER_WINDOWS, mask, KIND_REAL, DISCARD_SHORT);
+
+    /* A leaves in F + 1, and the target's null result reaches the slots in the cycle after its turn */
+    int64_t head = readout_at(2 * number);
+    int64_t armed_after = readout_at(2 * number + 1);
+    int64_t marker = -1;
+    int markers = seen_triggers_on(MARKER_CHANNEL, ORDER_MARK_NULL + number, &marker);
+    int64_t expected = head + ORDER_DELAY + 1 + run->target + 1 + 3;
+    checkf(markers == 1 && marker == expected,
+           "run %d: null result marker of window %d at ts %lld (%d seen), expected %lld, A starts at %lld", number,
+           run->target, (long long)marker, markers, (long long)expected, (long long)(head + ORDER_DELAY));
+
+    /* W opens on its first sample */
+    markers = seen_triggers_on(MARKER_CHANNEL, ORDER_MARK_W + number, &marker);
+    expected = armed_after + ORDER_DELAY + DISCARD_SHORT - 1 + RESULT_DELAY + 3;
+    checkf(markers == 1 && marker == expected, "run %d: W marker at ts %lld (%d seen), expected %lld", number,
+           (long long)marker, markers, (long long)expected);
+  }
+}
+
 const struct scenario eqr_flush_scenarios[] = {
     {"window_flush_open", build_window_flush_open, finish_flush},
     {"window_flush_close", build_window_flush_close, finish_flush},
@@ -1465,12 +1758,17 @@ const struct scenario eqr_flush_scenarios[] = {
     {"window_flush_jump", build_window_flush_jump, finish_flush},
     {"window_flush_collision", build_window_flush_collision, finish_flush},
     {"window_flush_jump_stall", build_window_flush_jump_stall, finish_flush},
+    {"window_flush_discard", build_window_flush_discard, finish_flush},
 #if EQR_NUM_TONES >= 2
     {"window_flush_armed", build_window_flush_armed, finish_window_flush_armed},
 #endif
     {"collision_flush_next", build_collision_flush_next, finish_collision_flush_next},
     {"collision_at_jump", build_collision_at_jump, finish_collision_at_jump},
     {"collision_flush_same", build_collision_flush_same, finish_collision_flush_same},
+    {"collision_discard_late", build_collision_discard_late, finish_collision_discard},
+    {"collision_discard_program", build_collision_discard_program, finish_collision_discard},
+    {"collision_discard_stop", build_collision_discard_stop, finish_collision_discard},
+    {"collision_discard_order", build_collision_discard_order, finish_collision_discard_order},
 };
 
 const int eqr_flush_scenario_count = (int)(sizeof eqr_flush_scenarios / sizeof eqr_flush_scenarios[0]);
