@@ -245,6 +245,29 @@ on record order, counters or program outcome.
        new window is COLLISION, because the discarded window is not yet null
        when the MEASURE executes. After the jump both windows are TIMEBASE,
        because the jump makes the earlier one null in that same cycle
+   * - ``collision_discard_late``, ``collision_discard_program``,
+       ``collision_discard_stop``
+     - A COLLISION window inside a long window, both with their readout
+       triggers discarded by a LATE abort, a PROGRAM abort or a host stop
+       while the program stalls in a WAITUNTIL. The COLLISION window leaves
+       with the discarded windows, so the window of a restarted program opens
+       on its first sample, and a WAIT on it and a TRIG at RTIME + 3 follow
+       its real result. The COLLISION counter reads 1, and 40 cycles after the
+       flush and after the restarted program halts STATUS.busy reads 0 and a
+       NEXT_SHOT write is accepted
+   * - ``collision_discard_order``
+     - A real window whose trigger has left, with a cable delay of 150 cycles,
+       and three windows behind it whose triggers a PROGRAM abort, a LATE
+       abort or a host stop discards: a COLLISION window inside it, an
+       ABORTED window after it and a COLLISION window inside that one. They
+       leave one per cycle from the cycle after the real window leaves. Each
+       run waits on one of them, and a TRIG at RTIME + 3 shows the cycle of
+       its null result. A window armed afterwards opens with a real result
+   * - ``window_flush_discard``
+     - The same layout through the flush planner, with a PROGRAM, LATE or
+       ORDER abort or a host stop 8, 20 and 35 cycles after the first TREF,
+       and each of its follow-up programs. The flush at 8 comes before the
+       real window's trigger, which it discards as well
    * - ``stream_record_first``
      - Capture windows of 64 cycles, each followed by three short windows
        without capture that start one cycle later at each of 50 alignments,
