@@ -9,12 +9,8 @@
 struct model eqr_m;
 static int initialised;
 
-/* Ticks either side of a host-visible change in which a read is not checked */
-#define SLACK 3
-
-/* Host events. fuzzy is -1 when the specification gives the event's cycle, and otherwise the ticks it may
-   be off by beyond SLACK. */
-void eqr_event(int64_t tick, int counter, unsigned amount, unsigned irq_bits, int fuzzy) {
+/* Host events */
+void eqr_event(int64_t tick, int counter, unsigned amount, unsigned irq_bits) {
   if (eqr_m.event_count >= EVENT_LIST) {
     fprintf(stderr, "model: event list overflow\n");
     return;
@@ -24,7 +20,6 @@ void eqr_event(int64_t tick, int counter, unsigned amount, unsigned irq_bits, in
   e->counter = counter;
   e->amount = amount;
   e->irq_bits = irq_bits;
-  e->fuzzy = fuzzy;
 }
 
 void eqr_counter_uncertain(int counter) {
@@ -39,37 +34,18 @@ static void apply_events(void) {
       i++;
       continue;
     }
-
-    /* An exact event leaves reads and irq_o checked in every cycle */
-    int exact = e->fuzzy < 0;
-    int64_t settle = e->tick + SLACK + (exact ? 0 : e->fuzzy);
     if (e->counter >= 0 && e->amount > 0) {
       uint32_t value = eqr_m.counter[e->counter] + e->amount;
       eqr_m.counter[e->counter] = value > 0xFFFF ? 0xFFFF : value;
-      if (!exact && settle > eqr_m.counter_fuzzy_until[e->counter])
-        eqr_m.counter_fuzzy_until[e->counter] = settle;
     }
     if (e->irq_bits) {
       eqr_m.irq_status |= e->irq_bits;
       if (eqr_m.irq_set_tick != eqr_m.tick) eqr_m.irq_set_bits = 0;
       eqr_m.irq_set_tick = eqr_m.tick;
       eqr_m.irq_set_bits |= e->irq_bits;
-      if (!exact && settle > eqr_m.irq_fuzzy_until) eqr_m.irq_fuzzy_until = settle;
     }
     eqr_m.events[i] = eqr_m.events[--eqr_m.event_count];
   }
-}
-
-/* A change without an exact cycle is due soon, so a read now may see either side */
-static int event_due(int counter, unsigned irq_bits) {
-  for (int i = 0; i < eqr_m.event_count; i++) {
-    struct event *e = &eqr_m.events[i];
-    if (e->fuzzy < 0) continue;
-    if (e->tick - SLACK - e->fuzzy > eqr_m.tick) continue;
-    if (counter >= 0 && e->counter == counter) return 1;
-    if (irq_bits & e->irq_bits) return 1;
-  }
-  return 0;
 }
 
 /* Reset */
@@ -113,9 +89,6 @@ static void clear_state(void) {
   eqr_m.last_jump_tick = -1000;
   eqr_m.jump_ticks[0] = eqr_m.jump_ticks[1] = -1000;
   eqr_m.swap_apply_tick = -1000;
-  eqr_m.last_busy_tick = -1000;
-  eqr_m.idle_since = -1000;
-  eqr_m.busy_since = -1000;
   eqr_m.irq_set_tick = -1000;
   eqr_m.start_effect_tick = -1000;
   eqr_m.first_exec_tick = -1000;
@@ -135,8 +108,7 @@ static uint32_t status_fields(void) {
          ((pc & 0x3FF) << 8);
 }
 
-/* The PC of a program halted after a run is left open, and so is the cycle in which a swap applies
-   while windows are in flight */
+/* The PC of a program halted after a run is left open */
 static int status_known(void) {
   int known;
   if (eqr_m.seq_state == SEQ_RUNNING && eqr_m.tick < eqr_m.start_effect_tick)
@@ -145,8 +117,6 @@ static int status_known(void) {
     known = eqr_m.status_pc_certain;
   else
     known = eqr_m.seq_state != SEQ_HALTED || !eqr_m.ever_started;
-  if (eqr_m.swap_pending && !eqr_m.swap_exact) known = 0;
-  if (eqr_m.tick - eqr_m.swap_apply_tick <= SLACK && !eqr_m.swap_exact) known = 0;
   return known;
 }
 
@@ -160,17 +130,14 @@ static void capture_view(void) {
   view->status = status_fields();
   view->status_certain = status_known();
   view->busy = eqr_m.busy_now;
-  view->busy_certain = eqr_m.busy_now ? eqr_m.tick - eqr_m.busy_since <= 20 : eqr_m.tick - eqr_m.idle_since > 20;
   view->irq_status = eqr_m.irq_status;
-  view->irq_certain =
-      !eqr_m.irq_status_unknown && eqr_m.tick > eqr_m.irq_fuzzy_until && !event_due(-1, 0x3F);
+  view->irq_certain = !eqr_m.irq_status_unknown;
   view->irq_enable = eqr_m.irq_enable;
   view->irq_code = eqr_m.irq_code;
   view->next_shot = eqr_m.next_shot;
   for (int i = 0; i < NUM_ERR; i++) {
     view->counter[i] = eqr_m.counter[i];
-    view->counter_certain[i] =
-        !eqr_m.counter_unknown[i] && eqr_m.tick > eqr_m.counter_fuzzy_until[i] && !event_due(i, 0);
+    view->counter_certain[i] = !eqr_m.counter_unknown[i];
   }
 }
 
@@ -184,7 +151,7 @@ void eqr_model_reset(void) {
 /* Swap */
 static void swap_check(void) {
   if (!eqr_m.swap_pending || eqr_m.tick <= eqr_m.swap_request_tick) return;
-  if (eqr_windows_in_flight()) return;
+  if (eqr_m.busy_now) return;
   memcpy(&eqr_m.active, &eqr_m.shadow, sizeof(eqr_m.active));
   for (int t = 0; t < NUM_TONES; t++) {
     if (eqr_m.table_written[t]) eqr_m.table_sel[t] ^= 1;
@@ -192,9 +159,7 @@ static void swap_check(void) {
   }
   eqr_m.swap_pending = 0;
   eqr_m.swap_apply_tick = eqr_m.tick;
-  /* A swap that waited for windows in flight applies when the datapath pipeline is empty, a cycle that the
-     specification does not give, so only a swap requested while idle is exact */
-  eqr_event(eqr_m.tick, -1, 0, IRQ_SWAP, eqr_m.swap_exact ? -1 : 0);
+  eqr_event(eqr_m.tick, -1, 0, IRQ_SWAP);
 }
 
 void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, const int *adc_q,
@@ -228,7 +193,7 @@ void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, cons
     eqr_m.last_jump_tick = eqr_m.tick;
     eqr_m.jump_ticks[1] = eqr_m.jump_ticks[0];
     eqr_m.jump_ticks[0] = eqr_m.tick;
-    eqr_event(eqr_m.tick + 2, ERR_TIMEBASE, 1, IRQ_ERROR, -1);
+    eqr_event(eqr_m.tick + 2, ERR_TIMEBASE, 1, IRQ_ERROR);
     eqr_windows_timebase(1);
     eqr_seq_jump(previous);
     eqr_link_timebase();
@@ -241,15 +206,11 @@ void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, cons
 
   eqr_adc_cycle(adc_valid, adc_i, adc_q, adc_ovr);
   eqr_windows_tick();
-  int busy = eqr_windows_in_flight();
-  if (busy && !eqr_m.busy_now) eqr_m.busy_since = eqr_m.tick;
-  if (!busy && eqr_m.busy_now) eqr_m.idle_since = eqr_m.tick;
-  eqr_m.busy_now = busy;
+  eqr_m.busy_now = eqr_datapath_busy();
   swap_check();
   eqr_seq_cycle();
   /* After the sequencer, because a pop in this cycle makes room in a full receive queue */
   eqr_link_rx(rx_valid, rx_data);
-  if (eqr_windows_in_flight()) eqr_m.last_busy_tick = eqr_m.tick;
   apply_events();
 }
 
@@ -285,12 +246,8 @@ static int running(void) { return eqr_m.seq_state == SEQ_RUNNING; }
 
 static int seq_settled(void) { return eqr_m.tick > eqr_m.seq_fuzzy_until; }
 
-/* Shadow writes: 1 rejected, 0 accepted, -1 either */
-static int shadow_write_blocked(void) {
-  if (eqr_m.swap_pending || eqr_m.tick == eqr_m.swap_apply_tick) return 1;
-  if (eqr_m.tick - eqr_m.swap_apply_tick <= 2) return -1;
-  return 0;
-}
+/* A swap that applies in this cycle is still pending in it */
+static int shadow_write_blocked(void) { return eqr_m.swap_pending || eqr_m.tick == eqr_m.swap_apply_tick; }
 
 static int log2_window(void) {
   int bits = 0;
@@ -354,7 +311,7 @@ static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
     case 0x0008: *check = 0; return;
     case 0x000C:
       *rdata = eqr_m.view[1].status | (eqr_m.view[0].busy ? 8u : 0);
-      *check = eqr_m.view[1].status_certain && eqr_m.view[0].busy_certain;
+      *check = eqr_m.view[1].status_certain;
       return;
     case 0x0010: *rdata = eqr_m.start_pc; return;
     case 0x0014: *rdata = eqr_m.view[1].next_shot; return;
@@ -375,18 +332,10 @@ static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
 }
 
 /* Shadow register or table write, honouring a pending swap */
-static int shadow_guard(int *slverr, int *check) {
-  int blocked = shadow_write_blocked();
-  if (blocked < 0) {
-    /* The swap may or may not have applied yet, so follow the design's answer blindly */
-    *check = 0;
-    return 1;
-  }
-  if (blocked) {
-    *slverr = 1;
-    return 1;
-  }
-  return 0;
+static int shadow_guard(int *slverr) {
+  if (!shadow_write_blocked()) return 0;
+  *slverr = 1;
+  return 1;
 }
 
 static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
@@ -416,7 +365,7 @@ static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
       *slverr = 1;
       return;
     }
-    if (shadow_guard(slverr, check)) return;
+    if (shadow_guard(slverr)) return;
     int bank = eqr_m.table_sel[tone] ^ 1;
     if (addr & 4) {
       eqr_m.table[tone][bank][entry] = ((uint64_t)wdata << 32) | eqr_m.low_hold;
@@ -435,7 +384,7 @@ static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
       *slverr = 1;
       return;
     }
-    if (shadow_guard(slverr, check)) return;
+    if (shadow_guard(slverr)) return;
     *field = wdata & shadow_mask(offset);
     return;
   }
@@ -460,17 +409,16 @@ static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
       if ((wdata & 4) && !eqr_m.swap_pending) {
         eqr_m.swap_pending = 1;
         eqr_m.swap_request_tick = eqr_m.tick;
-        eqr_m.swap_exact = !eqr_m.busy_now && !eqr_windows_in_flight() && eqr_m.tick - eqr_m.idle_since > 20;
       }
       return;
     case 0x0010: eqr_m.start_pc = wdata & 0x3FF; return;
     case 0x0014:
       if (!seq_settled()) *check = 0;
-      if (running() || eqr_windows_in_flight()) {
+      /* Busy is taken from the setup phase */
+      if (running() || eqr_m.view[0].busy) {
         *slverr = 1;
         return;
       }
-      if (eqr_m.tick - eqr_m.last_busy_tick <= 20) *check = 0;
       eqr_m.next_shot = (uint16_t)wdata;
       return;
     case 0x0018:
@@ -491,7 +439,7 @@ static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
     case 0x0104:
     case 0x0108:
     case 0x010C: {
-      if (shadow_guard(slverr, check)) return;
+      if (shadow_guard(slverr)) return;
       uint32_t *field = addr == 0x0100   ? &eqr_m.shadow.dc
                         : addr == 0x0104 ? &eqr_m.shadow.iq_m0
                         : addr == 0x0108 ? &eqr_m.shadow.iq_m1
@@ -583,8 +531,6 @@ int eqr_model_record_age(void) {
 int eqr_model_irq(void) {
   if (!initialised || eqr_m.released < 2) return 0;
   const struct host_view *view = &eqr_m.view[1];
-  if (eqr_m.tick <= eqr_m.irq_fuzzy_until) return -1;
-  if (event_due(-1, eqr_m.irq_enable | view->irq_enable)) return -1;
   if (!view->irq_certain || (eqr_m.irq_status_unknown & eqr_m.irq_enable)) return -1;
   return (view->irq_status & view->irq_enable) != 0;
 }

@@ -250,7 +250,6 @@ struct event {
   int counter;
   unsigned amount;
   unsigned irq_bits;
-  int fuzzy;
 };
 
 #define EVENT_LIST 512
@@ -264,7 +263,6 @@ struct host_view {
   uint32_t status;
   int status_certain;
   int busy;
-  int busy_certain;
   unsigned irq_status;
   int irq_certain;
   unsigned irq_enable;
@@ -296,15 +294,12 @@ struct model {
   uint32_t irq_enable;
   uint32_t irq_status;
   unsigned irq_status_unknown;
-  int64_t irq_fuzzy_until;
   uint32_t irq_code;
   uint32_t peer_enable;
   int peer_delay[PEER_PORTS];
   uint32_t counter[NUM_ERR];
   int counter_unknown[NUM_ERR];
-  int64_t counter_fuzzy_until[NUM_ERR];
   int swap_pending;
-  int swap_exact;
   int64_t swap_request_tick;
   int64_t swap_apply_tick;
   int64_t seq_fuzzy_until;
@@ -317,8 +312,6 @@ struct model {
   struct host_view view[2];
   int prestart_certain;
   int busy_now;
-  int64_t busy_since;
-  int64_t idle_since;
   int64_t start_effect_tick;
   int64_t first_exec_tick;
   uint32_t prestart_status;
@@ -345,7 +338,6 @@ struct model {
   int64_t tref_load_tick;
   int64_t run_tick;
   int64_t last_irq_tick;
-  int64_t last_busy_tick;
   int ever_started;
   uint16_t reg[8];
   unsigned rep[4];
@@ -409,7 +401,7 @@ int64_t eqr_sext(uint64_t x, int w);
 int eqr_window_bits(void);
 int eqr_acc_w(void);
 int eqr_out_shift(void);
-void eqr_event(int64_t tick, int counter, unsigned amount, unsigned irq_bits, int fuzzy);
+void eqr_event(int64_t tick, int counter, unsigned amount, unsigned irq_bits);
 void eqr_counter_uncertain(int counter);
 int eqr_status_known(void);
 uint32_t eqr_status_fields(void);
@@ -433,7 +425,7 @@ void eqr_window_discard(int index, unsigned cause);
 void eqr_windows_timebase(int detected);
 void eqr_windows_tick(void);
 int eqr_windows_queued(void);
-int eqr_windows_in_flight(void);
+int eqr_datapath_busy(void);
 int eqr_shots_armed(void);
 void eqr_windows_reset(void);
 struct window *eqr_window_at(int index);

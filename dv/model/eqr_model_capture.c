@@ -12,7 +12,7 @@
 /* A window whose first sample is in cycle c keeps its capture when the previous capture's last beat
    is accepted in cycle c + RELEASE_WINDOW or earlier */
 #define RELEASE_WINDOW 4
-#define CAPTURE_SLACK 8
+#define DROP_COUNT_DELAY 5
 
 struct capture_beat {
   uint64_t beat;
@@ -93,8 +93,7 @@ void eqr_capture_tick(void) {
   if (!cap.pending || eqr_m.tick <= cap.open_tick + RELEASE_WINDOW) return;
   cap.pending = 0;
   cap.filling = -1;
-  /* The specification gives no cycle for the drop count, so reads and irq_o keep a margin here */
-  eqr_event(cap.open_tick + RELEASE_WINDOW, ERR_CAPTURE_DROP, 1, IRQ_ERROR, CAPTURE_SLACK);
+  eqr_event(cap.open_tick + DROP_COUNT_DELAY, ERR_CAPTURE_DROP, 1, IRQ_ERROR);
 }
 
 /* Raw sample at window position pos, before correction */

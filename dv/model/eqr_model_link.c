@@ -93,7 +93,7 @@ static void receive(int peer, int data, int64_t arrival) {
   /* Check CRC */
   if (eqr_crc8(upper) != (data & 0xFF)) {
     port->pending_marks |= MARK_CRC;
-    eqr_event(count_tick, ERR_CRC, 1, IRQ_ERROR, -1);
+    eqr_event(count_tick, ERR_CRC, 1, IRQ_ERROR);
     return;
   }
 
@@ -102,7 +102,7 @@ static void receive(int peer, int data, int64_t arrival) {
     port->based = 1;
   } else if (seq != ((port->last_seq + 1) & 15)) {
     unsigned lost = (unsigned)((seq - port->last_seq - 1) & 15);
-    eqr_event(count_tick, ERR_LOST_FRAMES, lost, IRQ_ERROR, -1);
+    eqr_event(count_tick, ERR_LOST_FRAMES, lost, IRQ_ERROR);
     port->pending_marks |= MARK_LOSS;
   }
   port->last_seq = seq;
@@ -110,7 +110,7 @@ static void receive(int peer, int data, int64_t arrival) {
   /* Enter the queue */
   if (port->count >= RX_QUEUE_DEPTH) {
     port->pending_marks |= MARK_LOSS;
-    eqr_event(count_tick, ERR_QUEUE_OVERFLOW, 1, IRQ_ERROR, -1);
+    eqr_event(count_tick, ERR_QUEUE_OVERFLOW, 1, IRQ_ERROR);
     return;
   }
   struct rx_entry *entry = &port->queue[port->count++];

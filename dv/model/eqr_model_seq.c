@@ -125,10 +125,10 @@ static void abort_at(int cause, unsigned pc) {
   eqr_m.wait_started = 0;
   eqr_m.watch_peer = -1;
   eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
-  eqr_event(eqr_m.tick, -1, 0, IRQ_ABORT, -1);
-  eqr_event(eqr_m.tick + 1, ERR_ABORTED, 1, IRQ_ERROR, -1);
-  if (cause == CAUSE_LATE) eqr_event(eqr_m.tick + 1, ERR_LATE, 1, IRQ_ERROR, -1);
-  if (cause == CAUSE_ORDER) eqr_event(eqr_m.tick + 1, ERR_ORDER, 1, IRQ_ERROR, -1);
+  eqr_event(eqr_m.tick, -1, 0, IRQ_ABORT);
+  eqr_event(eqr_m.tick + 1, ERR_ABORTED, 1, IRQ_ERROR);
+  if (cause == CAUSE_LATE) eqr_event(eqr_m.tick + 1, ERR_LATE, 1, IRQ_ERROR);
+  if (cause == CAUSE_ORDER) eqr_event(eqr_m.tick + 1, ERR_ORDER, 1, IRQ_ERROR);
   discard_triggers(eqr_m.ts + 1, 0);
 }
 
@@ -559,7 +559,7 @@ static void execute(void) {
     case OP_IRQ:
       eqr_m.irq_code = F_CODE(inst);
       eqr_m.last_irq_tick = eqr_m.tick;
-      eqr_event(eqr_m.tick, -1, 0, IRQ_SOFT, -1);
+      eqr_event(eqr_m.tick, -1, 0, IRQ_SOFT);
       advance(NEXT_PC(pc), eqr_m.tick + 1);
       break;
 
@@ -616,7 +616,7 @@ void eqr_seq_cycle(void) {
   /* Raise HALT only once no abort has taken its place */
   if (eqr_m.halt_tick == eqr_m.tick) {
     eqr_m.halt_tick = -1;
-    eqr_event(eqr_m.tick, -1, 0, IRQ_HALT, -1);
+    eqr_event(eqr_m.tick, -1, 0, IRQ_HALT);
   }
 
   /* The stop acts after this cycle's instruction, so an abort or HALT in the same cycle wins */
@@ -627,7 +627,7 @@ void eqr_seq_cycle(void) {
       eqr_m.pc = pc;
       eqr_m.wait_started = 0;
       eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
-      eqr_event(eqr_m.tick, -1, 0, IRQ_STOPPED, -1);
+      eqr_event(eqr_m.tick, -1, 0, IRQ_STOPPED);
       discard_triggers(eqr_m.ts + 1, 0);
     }
   }

@@ -30,11 +30,13 @@ static int tone_count(unsigned tones) {
 
 static int64_t queue_last_left;
 static int64_t builder_free;
+static int64_t datapath_until;
 
 void eqr_windows_reset(void) {
   memset(eqr_m.windows, 0, sizeof(eqr_m.windows));
   queue_last_left = -1;
   builder_free = 0;
+  datapath_until = -1;
   eqr_m.win_head = 0;
   eqr_m.win_count = 0;
   eqr_m.open_window = -1;
@@ -109,11 +111,11 @@ static void account_result(struct window *w, int tone, int64_t slot_tick) {
   if (uncertain & FLAG_OUTLIER)
     eqr_counter_uncertain(ERR_OUTLIER);
   else if (r->flags & FLAG_OUTLIER)
-    eqr_event(slot_tick, ERR_OUTLIER, 1, IRQ_ERROR, -1);
+    eqr_event(slot_tick, ERR_OUTLIER, 1, IRQ_ERROR);
   if (uncertain & FLAG_GUARD)
     eqr_counter_uncertain(ERR_GUARD);
   else if (r->flags & FLAG_GUARD)
-    eqr_event(slot_tick, ERR_GUARD, 1, IRQ_ERROR, -1);
+    eqr_event(slot_tick, ERR_GUARD, 1, IRQ_ERROR);
 }
 
 /* Timestamp of the ADC cycle that carries the first sample */
@@ -185,17 +187,20 @@ int eqr_window_arm(int64_t trig_time, int offset, int length, unsigned tones, in
   w->cal_uncertain = eqr_m.swap_apply_tick >= eqr_m.tick - 2 && eqr_m.swap_apply_tick >= 0;
   eqr_m.win_count++;
 
-  if (has_end && w->n0 <= end) {
-    make_null(index, FLAG_COLLISION);
-    /* The specification gives no cycle for the COLLISION count, so reads and irq_o keep a margin here */
-    eqr_event(eqr_m.tick, ERR_COLLISION, 1, IRQ_ERROR, 1);
-  }
+  if (has_end && w->n0 <= end) make_null(index, FLAG_COLLISION);
   return index;
 }
 
 void eqr_window_discard(int index, unsigned cause) {
   struct window *w = eqr_window_at(index);
   if (w->status == WIN_QUEUED) make_null(index, cause);
+
+  /* Let a COLLISION window still waiting for its first ADC cycle leave with the discarded windows */
+  int64_t flushed = retire_tick(w, eqr_m.tick + 2);
+  if (w->status == WIN_NULL && w->paced_by_sample && w->queue_left < 0 && w->queue_ready > flushed) {
+    w->queue_ready = flushed;
+    w->paced_by_sample = 0;
+  }
 }
 
 /* Called in the jump cycle with detected set, and again in the second cycle after it */
@@ -259,11 +264,14 @@ static void window_queue_tick(void) {
   }
 }
 
-int eqr_windows_in_flight(void) {
+/* A window counts from the cycle after its MEASURE, a null one while queued and an opened one up to E */
+int eqr_datapath_busy(void) {
+  if (eqr_m.tick <= datapath_until) return 1;
   FOR_WINDOWS(index) {
     struct window *w = eqr_window_at(index);
+    if (w->arm_tick >= eqr_m.tick) continue;
     if (w->status == WIN_QUEUED || w->status == WIN_OPEN) return 1;
-    if (w->delivered < tone_count(w->tones)) return 1;
+    if (w->status == WIN_NULL && (w->queue_left < 0 || w->queue_left >= eqr_m.tick)) return 1;
   }
   return 0;
 }
@@ -439,9 +447,16 @@ static void feed_sample(int index, int64_t n, int corr_i, int corr_q, double ide
   if (w->pos % 4 == 0) finish_cycle(index, cycle);
   if (w->pos == 4 * (int64_t)w->length) {
     /* Window flags count once, over all samples, when the last one leaves stage 4 */
-    if (w->run_flags & FLAG_OVERRANGE) eqr_event(eqr_m.tick + 4, ERR_OVERRANGE, 1, IRQ_ERROR, -1);
-    if (w->run_flags & FLAG_GAP) eqr_event(eqr_m.tick + 4, ERR_GAP, 1, IRQ_ERROR, -1);
+    if (w->run_flags & FLAG_OVERRANGE) eqr_event(eqr_m.tick + 4, ERR_OVERRANGE, 1, IRQ_ERROR);
+    if (w->run_flags & FLAG_GAP) eqr_event(eqr_m.tick + 4, ERR_GAP, 1, IRQ_ERROR);
     w->status = WIN_CLOSED;
+
+    /* Keep the datapath busy up to the later of c + 8 and the last result in the slots */
+    int64_t end = eqr_m.tick + 8;
+    for (int t = 0; t < NUM_TONES; t++)
+      if (((w->tones >> t) & 1) && w->tone[t].slot_tick > end) end = w->tone[t].slot_tick;
+    if (end > datapath_until) datapath_until = end;
+
     /* A window that was running at a timebase jump leaves no end behind it */
     if (w->arm_tick > eqr_m.last_jump_tick) {
       eqr_m.prev_end = w->n0 + 4 * (int64_t)w->length - 1;
@@ -559,6 +574,7 @@ void eqr_windows_tick(void) {
         if ((w->tones >> t) & 1) eqr_seq_slot_write(t, w->shot, STATE_NONE, w->null_cause, 0);
       w->delivered = tone_count(w->tones);
       w->null_tick = eqr_m.tick;
+      if (w->null_cause == FLAG_COLLISION) eqr_event(eqr_m.tick, ERR_COLLISION, 1, IRQ_ERROR);
       w->null_waiting = 0;
       eqr_m.null_waiting--;
     }

@@ -889,6 +889,63 @@ static void test_collision_pair_timing(void) {
   }
 }
 
+/* Access the bus with its access phase at timestamp ts */
+static uint32_t read_at(int64_t ts, int addr) {
+  uint32_t value;
+  run((int)(ts - (bench_ts - 1)));
+  apb(0, addr, 0, &value);
+  return value;
+}
+
+/* One 32-cycle window with its first sample in ADC cycle F = start + 56 and its last in c = F + 31. A full
+   result reaches the slots in c + 12, so E = c + 12. A decision on the first cycle reaches them in F + 12,
+   so E = c + 8. The swap requested mid-window applies in E + 1. */
+static void test_busy_end(int early) {
+  printf("host: STATUS.busy and the swap after a window, %s\n", early ? "early decision" : "full result");
+  int64_t end = 56 + 31 + (early ? 8 : 12);
+  char text[160];
+  start_from_reset();
+  load_calibration(early);
+  apb(1, EQR_DELAY, 2 | 1u << 8, NULL);
+  apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+  run(10);
+  uint64_t program[] = {setref_now(10), measure_at(40, 3, 0, 32), op_word(EQR_OP_HALT)};
+  load_words(program, 3);
+  int64_t start_ts = start_program(0);
+  run(60);
+  apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+
+  static const struct {
+    int after_end;
+    unsigned busy, pending;
+  } reads[] = {{1, 1, 1}, {2, 0, 1}, {3, 0, 0}};
+  for (int r = 0; r < 3; r++) {
+    uint32_t status = read_at(start_ts + end + reads[r].after_end, EQR_STATUS);
+    snprintf(text, sizeof(text), "STATUS at E + %d: busy %u, swap pending %u (STATUS 0x%05x)",
+             reads[r].after_end, reads[r].busy, reads[r].pending, status);
+    check(((status >> 3) & 1) == reads[r].busy && ((status >> 2) & 1) == reads[r].pending, text);
+  }
+  check(read_at(start_ts + end + 4, EQR_IRQ_STATUS) & EQR_IRQ_SWAP, "IRQ_STATUS.SWAP set by the swap");
+}
+
+/* The COLLISION window of the first null case leaves in F + 1 = start + 76 and is counted in F + 2 */
+static void test_collision_count(void) {
+  printf("host: COLLISION counted when its null result reaches the slots\n");
+  start_from_reset();
+  load_calibration(0);
+  apb(1, EQR_DELAY, 2 | 1u << 8, NULL);
+  apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+  run(10);
+  uint64_t program[] = {setref_now(10), measure_at(40, 0, 0, 64), measure_at(60, 0, 1, 32),
+                        op_word(EQR_OP_HALT)};
+  load_words(program, 4);
+  int64_t start_ts = start_program(0);
+  check_value(read_at(start_ts + 78, EQR_ERR(EQR_ERR_COLLISION)), 0, "COLLISION count read at F + 3");
+  check_value(read_at(start_ts + 79, EQR_ERR(EQR_ERR_COLLISION)), 1, "COLLISION count read at F + 4");
+  run(200);
+  check_value(read_at(bench_ts, EQR_ERR(EQR_ERR_COLLISION)), 1, "COLLISION counted once");
+}
+
 /* Four windows 40 cycles apart from TREF + 100, a WAITUNTIL and the fifth MEASURE */
 static void test_window_queue(void) {
   printf("sequencer: window queue entry release\n");
@@ -1860,6 +1917,9 @@ int main(void) {
   test_window_queue();
   test_null_timing();
   test_collision_pair_timing();
+  test_collision_count();
+  test_busy_end(0);
+  test_busy_end(1);
   test_timebase_pc();
   test_timebase_wait();
   test_timebase_at_start();
