@@ -59,10 +59,11 @@ fails. Each scenario prints how many capture packets ended and how many of them
 had a record waiting.
 
 ``irq_o`` is compared in every cycle with the model's prediction, which follows
-the read timing of IRQ_STATUS and IRQ_ENABLE. The comparison is exact, except
-around the three events whose cycle the specification does not give (see
-`Known weaknesses`_). Each scenario prints in how many cycles ``irq_o`` was
-checked and in how many it was left unchecked.
+the read timing of IRQ_STATUS and IRQ_ENABLE. Every counter increment and
+interrupt source is predicted in its exact cycle, and so are STATUS.busy and
+the cycle of a swap, also when the swap waits for windows in flight. Each
+scenario prints in how many cycles ``irq_o`` was checked and in how many it
+was left unchecked (see `Known weaknesses`_).
 
 Mutants
 -------
@@ -243,7 +244,9 @@ on record order, counters or program outcome.
      - A MEASURE in the cycle in which a host stop or a TIMEBASE abort takes
        effect, inside a window armed one cycle earlier. After the stop the
        new window is COLLISION, because the discarded window is not yet null
-       when the MEASURE executes. After the jump both windows are TIMEBASE,
+       when the MEASURE executes. Its trigger is discarded too, so it leaves
+       the window queue with the discarded windows and STATUS.busy reads 0
+       before its first ADC cycle. After the jump both windows are TIMEBASE,
        because the jump makes the earlier one null in that same cycle
    * - ``stream_record_first``
      - Capture windows of 64 cycles, each followed by three short windows
@@ -293,35 +296,11 @@ on record order, counters or program outcome.
 Known weaknesses
 ^^^^^^^^^^^^^^^^
 
-The specification gives no cycle for three events that set an interrupt
-status bit. Around each of them the model leaves ``irq_o`` and the reads of
-IRQ_STATUS and the counter unchecked, so a change of a few cycles in their
-timing is not caught.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Event
-     - Cycle the model takes
-     - Cycles left unchecked
-   * - COLLISION counted
-     - the cycle of the MEASURE
-     - 4 either side
-   * - CAPTURE_DROP counted
-     - 4 cycles after the first ADC cycle of the window whose capture is
-       dropped
-     - 11 either side
-   * - IRQ_STATUS.SWAP set by a swap that waited for windows in flight
-     - the first cycle in which the model has no window queued, open or with
-       results outstanding
-     - 3 either side
-
-A swap requested while the datapath is idle is exact. Every other interrupt
-source, the W1C clears and the writes of IRQ_ENABLE are compared in the exact
-cycle. Apart from these margins, ``irq_o`` is also left unchecked while the
-model cannot tell whether an OUTLIER or GUARD result was counted (a margin near
-its limit, or a result that the model does not follow), until a W1C write
-clears IRQ_STATUS.ERROR.
+``irq_o`` and IRQ_STATUS.ERROR are left unchecked while the model cannot tell
+whether an OUTLIER or GUARD result was counted (a margin near its limit, or a
+result that the model does not follow), until a W1C write clears
+IRQ_STATUS.ERROR. The OUTLIER or GUARD counter is left unchecked until it is
+cleared.
 
 A window whose readout trigger an abort or a host stop discards becomes null
 in the second cycle after the cycle in which the flush takes effect. Up to a

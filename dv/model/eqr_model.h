@@ -176,7 +176,6 @@ struct window {
   unsigned run_flags;
   int64_t open_tick;
   int64_t done_tick;
-  int cal_uncertain;
   int kernel_unknown;
   int counted;
   unsigned counted_flags;

@@ -184,7 +184,6 @@ int eqr_window_arm(int64_t trig_time, int offset, int length, unsigned tones, in
   w->queue_ready = INT64_MAX;
   w->queue_left = -1;
   w->results_left = tone_count(tones);
-  w->cal_uncertain = eqr_m.swap_apply_tick >= eqr_m.tick - 2 && eqr_m.swap_apply_tick >= 0;
   eqr_m.win_count++;
 
   if (has_end && w->n0 <= end) make_null(index, FLAG_COLLISION);
@@ -352,7 +351,7 @@ static void finish_result(int index, int tone, int cycle, int early_state) {
 
   /* Bit-true result against the ideal one */
   unsigned excluded = FLAG_OVERRANGE | FLAG_SATURATED | FLAG_TIMEBASE;
-  if (!(r->flags & excluded) && !w->cal_uncertain && !w->kernel_unknown) {
+  if (!(r->flags & excluded) && !w->kernel_unknown) {
     double dev = fmax(fabs(floor(r->ideal_i + 0.5) - r->iq_i), fabs(floor(r->ideal_q + 0.5) - r->iq_q));
     if (dev > eqr_m.max_dev_ideal) eqr_m.max_dev_ideal = dev;
   }
@@ -362,7 +361,7 @@ static void finish_result(int index, int tone, int cycle, int early_state) {
     blind_result(r, early_possible);
     r->slot_uncertain = 1;
   }
-  if (w->cal_uncertain || w->kernel_unknown) {
+  if (w->kernel_unknown) {
     blind_result(r, early_possible);
     r->mask0 &= ~flag_field(FLAG_EARLY);
     r->slot_uncertain = 1;
