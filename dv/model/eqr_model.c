@@ -596,7 +596,7 @@ static int compare_int(const void *a, const void *b) {
 
 void eqr_model_report(void) {
   printf("model: records predicted %ld\n", eqr_m.records_predicted);
-  printf("model: records with state checked %ld\n", eqr_m.records_state_checked);
+  printf("model: records with the state compared with the double-precision model %ld\n", eqr_m.records_state_checked);
   printf("model: largest deviation of the bit-true IQ from the ideal model %.0f LSB\n",
          eqr_m.max_dev_ideal);
   printf("model: early results %ld\n", eqr_m.early_count);
@@ -611,9 +611,9 @@ void eqr_model_report(void) {
   } else {
     printf("model: median early decision cycle none\n");
   }
-  printf("model: fixed-point and double-precision discriminator disagreements %ld\n",
+  printf("model: results without GUARD whose fixed-point and double-precision states differ %ld\n",
          eqr_m.model_disagreements);
-  printf("model: waits on results near the guard band %ld\n", eqr_m.uncertain_branches);
+  printf("model: waits on results whose slot the model cannot vouch for %ld\n", eqr_m.uncertain_branches);
   printf("model: MEASURE stall cycles %ld, WAIT timeouts %ld\n", eqr_m.measure_stalls,
          eqr_m.timeouts);
 }

@@ -41,6 +41,7 @@
 #define D_SHIFT 19
 #define PROD_W 36
 #define OUT_W 32
+#define ROUNDING_ALLOWANCE 6
 
 /* Field extraction */
 #define BITS_OF(word, hi, lo) ((unsigned)(((word) >> (lo)) & ((1ull << ((hi) - (lo) + 1)) - 1)))
@@ -133,15 +134,14 @@ struct result {
   int slot_uncertain;
 };
 
-/* Discriminator output with the bits the model can vouch for */
+/* Discriminator output, bit-true and in double precision */
 struct disc_out {
-  int state, conf;
-  unsigned flags;
-  unsigned uncertain_flags;
-  int state_uncertain, conf_uncertain;
   int fixed_state, fixed_conf;
   unsigned fixed_flags;
+  int64_t fixed_margin;
+  int state;
   double margin;
+  int outlier, outlier_uncertain;
 };
 
 /* Per-tone lane of an open window */

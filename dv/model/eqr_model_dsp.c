@@ -156,11 +156,11 @@ static double clip(double x, int w) {
   return x > hi ? hi : x < lo ? lo : x;
 }
 
-static int confidence(double margin, const struct disc_cal *dc) {
-  if (margin >= (double)dc->conf_hi) return 3;
-  if (margin >= (double)dc->conf_lo) return 2;
-  if (margin >= (double)dc->guard) return 1;
-  return 0;
+/* Confidence code of a result without GUARD */
+static int confidence(int64_t margin, const struct disc_cal *dc) {
+  if (margin >= dc->conf_hi) return 3;
+  if (margin >= dc->conf_lo) return 2;
+  return 1;
 }
 
 void eqr_discriminate(const struct disc_cal *dc, int64_t s_re, int64_t s_im, struct disc_out *out) {
@@ -182,15 +182,16 @@ void eqr_discriminate(const struct disc_cal *dc, int64_t s_re, int64_t s_im, str
 
   int64_t s_fixed[3];
   for (int m = 0; m < 3; m++) s_fixed[m] = eqr_rnd(dc->a[m] * u + dc->b[m] * v, 15) + dc->e[m];
-  double fixed_margin;
+  double region_margin;
   out->fixed_state =
-      region((double)s_fixed[0], (double)s_fixed[1], (double)s_fixed[2], &fixed_margin);
-  out->fixed_conf = out->fixed_state == STATE_NONE ? 0 : confidence(fixed_margin, dc);
+      region((double)s_fixed[0], (double)s_fixed[1], (double)s_fixed[2], &region_margin);
+  out->fixed_margin = (int64_t)region_margin;
   out->fixed_flags = 0;
   if (saturated) out->fixed_flags |= FLAG_SATURATED;
-  if (out->fixed_state == STATE_NONE || fixed_margin < (double)dc->guard)
+  if (out->fixed_state == STATE_NONE || out->fixed_margin < dc->guard + ROUNDING_ALLOWANCE)
     out->fixed_flags |= FLAG_GUARD;
   if ((uint64_t)(u * u + v * v) > dc->radius2) out->fixed_flags |= FLAG_OUTLIER;
+  out->fixed_conf = (out->fixed_flags & FLAG_GUARD) ? 0 : confidence(out->fixed_margin, dc);
 
   /* Double-precision path from the exact sum, clipped where the fixed-point path clips */
   double xd = clip(ldexp((double)s_re, -dc->shift), 18) - (double)dc->centre_i;
@@ -200,31 +201,14 @@ void eqr_discriminate(const struct disc_cal *dc, int64_t s_re, int64_t s_im, str
   double sd[3];
   for (int m = 0; m < 3; m++)
     sd[m] = ((double)dc->a[m] * ud + (double)dc->b[m] * vd) / 32768.0 + (double)dc->e[m];
-  double margin;
-  out->state = region(sd[0], sd[1], sd[2], &margin);
-  out->margin = margin;
-  out->conf = out->state == STATE_NONE ? 0 : confidence(margin, dc);
-  out->flags = out->fixed_flags & FLAG_SATURATED;
-  if (out->state == STATE_NONE || margin < (double)dc->guard) out->flags |= FLAG_GUARD;
+  out->state = region(sd[0], sd[1], sd[2], &out->margin);
   double radius = ud * ud + vd * vd;
-  if (radius > (double)dc->radius2) out->flags |= FLAG_OUTLIER;
+  out->outlier = radius > (double)dc->radius2;
 
-  /* Tolerances from the fixed-point rounding steps */
+  /* The radius test near its limit depends on the fixed-point rounding */
   double u_err = (fabs((double)dc->rot_re) + fabs((double)dc->rot_im)) / 16384.0 * 0.5 + 0.5;
-  double s_tol = 1.0;
-  for (int m = 0; m < 3; m++) {
-    double s_err = (fabs((double)dc->a[m]) + fabs((double)dc->b[m])) / 32768.0 * u_err + 0.5;
-    if (s_err + 1.0 > s_tol) s_tol = s_err + 1.0;
-  }
   double r_tol = 2.0 * (fabs(ud) + fabs(vd)) * u_err + 2.0 * u_err * u_err + 1.0;
-
-  out->uncertain_flags = 0;
-  out->state_uncertain = margin < (double)dc->guard + s_tol;
-  out->conf_uncertain = fabs(margin - (double)dc->guard) <= s_tol ||
-                        fabs(margin - (double)dc->conf_lo) <= s_tol ||
-                        fabs(margin - (double)dc->conf_hi) <= s_tol;
-  if (fabs(margin - (double)dc->guard) <= s_tol) out->uncertain_flags |= FLAG_GUARD;
-  if (fabs(radius - (double)dc->radius2) <= r_tol) out->uncertain_flags |= FLAG_OUTLIER;
+  out->outlier_uncertain = fabs(radius - (double)dc->radius2) <= r_tol;
 }
 
 /* Early-decision compare on the exact sum, 1 or 0 when decided, -1 otherwise */

@@ -321,25 +321,21 @@ static void finish_result(int index, int tone, int cycle, int early_state) {
     struct disc_out out;
     eqr_disc_decode(tc, &dc);
     eqr_discriminate(&dc, wt->s_re, wt->s_im, &out);
-    r->state = out.state;
-    r->conf = out.conf;
-    r->flags |= out.flags;
+
+    /* Take the double-precision state outside the guard band and the bit-true one inside it */
+    int guarded = (out.fixed_flags & FLAG_GUARD) != 0;
+    r->state = guarded ? out.fixed_state : out.state;
+    r->conf = out.fixed_conf;
+    r->flags |= out.fixed_flags & (FLAG_SATURATED | FLAG_GUARD);
+    if (out.outlier) r->flags |= FLAG_OUTLIER;
+    if (out.outlier_uncertain) r->mask0 &= ~flag_field(FLAG_OUTLIER);
+    r->state_checked = !guarded;
     r->slot_state = out.fixed_state;
     r->slot_flags = (r->flags & ~(FLAG_GUARD | FLAG_OUTLIER | FLAG_SATURATED)) | out.fixed_flags;
-    r->state_checked = !out.state_uncertain;
-    if (out.state_uncertain) r->mask0 &= ~FIELD_STATE;
-    if (out.conf_uncertain) r->mask0 &= ~FIELD_CONF;
-    r->mask0 &= ~flag_field(out.uncertain_flags);
 
-    /* Cross-check the fixed-point steps against the double-precision model */
-    int disagree = 0;
-    if (!out.state_uncertain && out.fixed_state != out.state) disagree = 1;
-    if (!out.conf_uncertain && out.fixed_conf != out.conf) disagree = 1;
-    unsigned both = (FLAG_GUARD | FLAG_OUTLIER) & ~out.uncertain_flags;
-    if ((out.fixed_flags & both) != (out.flags & both)) disagree = 1;
-    if (disagree) eqr_m.model_disagreements++;
-    if (r->slot_state != r->state || out.uncertain_flags || out.state_uncertain)
-      r->slot_uncertain = 1;
+    /* Count the states that the rounding allowance fails to cover */
+    if (!guarded && out.fixed_state != out.state) eqr_m.model_disagreements++;
+    if (r->slot_state != r->state || out.outlier_uncertain) r->slot_uncertain = 1;
   }
 
   /* Bit-true result against the ideal one */

@@ -286,27 +286,167 @@ static void test_discriminator(void) {
   struct disc_out out;
   eqr_disc_decode(&tc, &dc);
   eqr_discriminate(&dc, 300, -50, &out);
-  /* u 200, v -50, s01 50, s02 -25, s12 -40: state 1 with margin 40 */
+  /* u 200, v -50, s01 50, s02 -25, s12 -40: state 1 with margin 40, at least guard + 6 */
   check_value(out.fixed_state, 1, "fixed-point state");
+  check_value(out.fixed_margin, 40, "fixed-point margin");
   check_value(out.fixed_conf, 2, "fixed-point confidence");
   check_value(out.fixed_flags, FLAG_OUTLIER, "fixed-point flags (outlier only)");
   check_value(out.state, 1, "double-precision state");
   check(fabs(out.margin - 39.9985) < 1e-3, "double-precision margin 39.9985");
-  check(!out.state_uncertain, "state is outside the guard band");
 
   tc.radius2_lo = 42500;
   eqr_disc_decode(&tc, &dc);
   eqr_discriminate(&dc, 300, -50, &out);
   check(!(out.fixed_flags & FLAG_OUTLIER), "radius equal to radius2 is not an outlier");
-  check(out.uncertain_flags & FLAG_OUTLIER, "radius at radius2 is masked");
-
-  eqr_discriminate(&dc, 300, 22, &out);
-  /* v 22: s02 = 11, s12 = 21.99, s01 = 50: state 1 with margin 21.99, inside the guard */
-  check(out.flags & FLAG_GUARD, "margin below guard sets GUARD");
-  check(out.state_uncertain, "state inside the guard band is masked");
+  check(out.outlier_uncertain, "radius at radius2 is left unchecked");
 
   eqr_discriminate(&dc, 1LL << 40, 0, &out);
   check(out.fixed_flags & FLAG_SATURATED, "large sum saturates z");
+}
+
+/* A zero sum with the centre at 0 gives u = v = 0, so every s equals its offset */
+struct margin_case {
+  int guard, conf_lo, conf_hi;
+  int e01, e02, e12;
+  int state, conf, guarded;
+  const char *what;
+};
+
+static const struct margin_case margin_cases[] = {
+    {0, 20, 40, 0, -100, -100, 1, 0, 1, "guard 0, state 1 at margin 0"},
+    {0, 20, 40, -5, -100, 0, 0, 0, 1, "guard 0, state 0 at margin 5"},
+    {0, 20, 40, -6, -100, 0, 0, 1, 0, "guard 0, state 0 at margin 6"},
+    {0, 20, 40, -7, -100, 0, 0, 1, 0, "guard 0, state 0 at margin 7"},
+    {0, 20, 40, -19, -100, 0, 0, 1, 0, "guard 0, margin 19 below conf_lo"},
+    {0, 20, 40, -20, -100, 0, 0, 2, 0, "guard 0, margin 20 at conf_lo"},
+    {0, 20, 40, -39, -100, 0, 0, 2, 0, "guard 0, margin 39 below conf_hi"},
+    {0, 20, 40, -40, -100, 0, 0, 3, 0, "guard 0, margin 40 at conf_hi"},
+    {30, 35, 45, 100, 0, -35, 1, 0, 1, "guard 30, state 1 at margin 35 above conf_lo"},
+    {30, 35, 45, 100, 0, -36, 1, 2, 0, "guard 30, state 1 at margin 36"},
+    {30, 35, 45, 100, 0, -37, 1, 2, 0, "guard 30, state 1 at margin 37"},
+    {30, 0, 0, 100, 0, -35, 1, 0, 1, "guard 30, margin 35 above conf_hi keeps code 0"},
+    {30, 0, 0, 100, 0, -36, 1, 3, 0, "guard 30, margin 36 with conf_hi 0"},
+    {0, 20, 40, 0, 6, 8, 2, 1, 0, "guard 0, leakage at margin 6"},
+    {0, 20, 40, 0, 5, 8, 2, 0, 1, "guard 0, leakage at margin 5"},
+    {0, 0, 0, 10, -10, 10, 3, 0, 1, "NONE"},
+};
+
+static void test_guard_band(void) {
+  printf("discriminator: GUARD below guard + %d and the confidence code\n", ROUNDING_ALLOWANCE);
+  int count = (int)(sizeof margin_cases / sizeof margin_cases[0]);
+  for (int index = 0; index < count; index++) {
+    const struct margin_case *entry = &margin_cases[index];
+    struct tone_cal tc;
+    memset(&tc, 0, sizeof(tc));
+    tc.rot = 16384;
+    tc.b01 = 32767;
+    tc.b02 = 32767u << 16;
+    tc.b12 = 32767u << 16;
+    tc.e01 = (uint32_t)entry->e01 & 0xFFFFF;
+    tc.e02 = (uint32_t)entry->e02 & 0xFFFFF;
+    tc.e12 = (uint32_t)entry->e12 & 0xFFFFF;
+    tc.guard = (uint32_t)entry->guard;
+    tc.conf_lo = (uint32_t)entry->conf_lo;
+    tc.conf_hi = (uint32_t)entry->conf_hi;
+    tc.radius2_lo = 0xFFFFFFFFu;
+    tc.radius2_hi = 0xFF;
+    struct disc_cal dc;
+    struct disc_out out;
+    eqr_disc_decode(&tc, &dc);
+    eqr_discriminate(&dc, 0, 0, &out);
+    char text[120];
+    snprintf(text, sizeof text, "%s: state", entry->what);
+    check_value(out.fixed_state, entry->state, text);
+    snprintf(text, sizeof text, "%s: confidence", entry->what);
+    check_value(out.fixed_conf, entry->conf, text);
+    snprintf(text, sizeof text, "%s: GUARD", entry->what);
+    check_value((out.fixed_flags & FLAG_GUARD) != 0, entry->guarded, text);
+  }
+
+  /* Centre on the rounded z: fixed s01 = 0 gives state 1, the unrounded z gives state 0 */
+  printf("discriminator: state 1 at fixed margin 0, state 0 in double precision\n");
+  struct tone_cal tc;
+  memset(&tc, 0, sizeof(tc));
+  tc.disc_shift = 13;
+  tc.centre_i = 1000;
+  tc.centre_q = 500;
+  tc.rot = 16384;
+  tc.b01 = 23170u | 23170u << 16;
+  tc.e02 = (uint32_t)(-500) & 0xFFFFF;
+  tc.e12 = (uint32_t)(-500) & 0xFFFFF;
+  tc.radius2_lo = 0xFFFFFFFFu;
+  tc.radius2_hi = 0xFF;
+  struct disc_cal dc;
+  struct disc_out out;
+  eqr_disc_decode(&tc, &dc);
+  eqr_discriminate(&dc, 1000 * 8192 - 700, 500 * 8192 - 400, &out);
+  /* Residuals -700 / 8192 and -400 / 8192 give s01 = 0.7071 * -0.1343 = -0.0949 */
+  check_value(out.fixed_state, 1, "fixed-point state 1");
+  check_value(out.fixed_margin, 0, "fixed-point margin 0");
+  check_value(out.state, 0, "double-precision state 0");
+  check(fabs(out.margin - 0.0949) < 1e-4, "double-precision margin 0.0949");
+  check(out.fixed_flags & FLAG_GUARD, "GUARD at margin 0 with guard 0");
+  check_value(out.fixed_conf, 0, "confidence 0 with GUARD");
+}
+
+/* Random points near the boundaries at the largest rotation and normals */
+static uint64_t sweep_state = 0x2545F4914F6CDD1Dull;
+
+static int64_t sweep_draw(int64_t low, int64_t high) {
+  sweep_state ^= sweep_state << 13;
+  sweep_state ^= sweep_state >> 7;
+  sweep_state ^= sweep_state << 17;
+  return low + (int64_t)(sweep_state % (uint64_t)(high - low + 1));
+}
+
+static void test_rounding_allowance(void) {
+  printf("discriminator: every state without GUARD equals the double-precision state\n");
+  static const int32_t extremes[] = {-32768, 32767, 23170, -23170, 16384, 0};
+  long results = 0, outside = 0, edge = 0, differ_outside = 0, differ_inside = 0;
+  for (int draw = 0; draw < 400000; draw++) {
+    struct tone_cal tc;
+    memset(&tc, 0, sizeof(tc));
+    int shift = (int)sweep_draw(0, 20);
+    int64_t z_re = sweep_draw(-100000, 100000);
+    int64_t z_im = sweep_draw(-100000, 100000);
+    int64_t s_re = z_re * ((int64_t)1 << shift) + sweep_draw(-((int64_t)1 << shift), (int64_t)1 << shift);
+    int64_t s_im = z_im * ((int64_t)1 << shift) + sweep_draw(-((int64_t)1 << shift), (int64_t)1 << shift);
+    int32_t rot_re = draw & 1 ? extremes[draw % 6] : (int32_t)sweep_draw(-32768, 32767);
+    int32_t rot_im = draw & 2 ? extremes[(draw / 6) % 6] : (int32_t)sweep_draw(-32768, 32767);
+    tc.disc_shift = (uint32_t)shift;
+    tc.centre_i = (uint32_t)(z_re + sweep_draw(-40, 40)) & 0x3FFFF;
+    tc.centre_q = (uint32_t)(z_im + sweep_draw(-40, 40)) & 0x3FFFF;
+    tc.rot = ((uint32_t)rot_re & 0xFFFF) | (uint32_t)rot_im << 16;
+    uint32_t *normals[3] = {&tc.b01, &tc.b02, &tc.b12};
+    uint32_t *offsets[3] = {&tc.e01, &tc.e02, &tc.e12};
+    for (int m = 0; m < 3; m++) {
+      int32_t a = draw & 4 ? extremes[(draw / 36 + m) % 6] : (int32_t)sweep_draw(-32768, 32767);
+      int32_t b = draw & 8 ? extremes[(draw / 216 + m) % 6] : (int32_t)sweep_draw(-32768, 32767);
+      *normals[m] = ((uint32_t)a & 0xFFFF) | (uint32_t)b << 16;
+      *offsets[m] = (uint32_t)sweep_draw(-200, 200) & 0xFFFFF;
+    }
+    tc.guard = (uint32_t)sweep_draw(0, 12);
+    tc.radius2_lo = 0xFFFFFFFFu;
+    tc.radius2_hi = 0xFF;
+
+    struct disc_cal dc;
+    struct disc_out out;
+    eqr_disc_decode(&tc, &dc);
+    eqr_discriminate(&dc, s_re, s_im, &out);
+    results++;
+    if (out.fixed_flags & FLAG_GUARD) {
+      differ_inside += out.fixed_state != out.state;
+      continue;
+    }
+    outside++;
+    edge += out.fixed_margin < dc.guard + ROUNDING_ALLOWANCE + 3;
+    differ_outside += out.fixed_state != out.state;
+  }
+  printf("  %ld results, %ld without GUARD (%ld within 3 of the band), %ld states differ with GUARD\n", results,
+         outside, edge, differ_inside);
+  check_value(differ_outside, 0, "states without GUARD that differ from the double-precision state");
+  check(edge > 1000, "many results without GUARD lie just outside the band");
+  check(differ_inside > 0, "some results with GUARD differ, so the sweep reaches the band");
 }
 
 static void test_early(void) {
@@ -497,6 +637,86 @@ static void test_feedback(int early) {
   apb(0, EQR_STATUS, 0, &status);
   check_value(status & 3, EQR_STATE_HALTED, "program halted");
   check_value(eqr_model_irq(), 0, "irq low with no enables");
+}
+
+/* Record of one full window with the centre on the rounded z and s01 = e01 in the integer chain */
+static void guard_record(int e01, uint64_t *beat0, uint64_t *mask0) {
+  const int level = 7, weight = 32765, length = 32;
+  start_from_reset();
+  constant_input = 1;
+  constant_i = level;
+
+  /* Work out S for a constant input at F = 0 and P = 0, weight constant over the window */
+  int sin_v, cos_v;
+  eqr_nco(0, &sin_v, &cos_v);
+  int64_t corrected = 16 * level;
+  int64_t d_re = eqr_rnd(4 * corrected * cos_v, D_SHIFT);
+  int64_t d_im = eqr_rnd(-4 * corrected * sin_v, D_SHIFT);
+  int64_t s_re = length * weight * d_re;
+  int64_t s_im = length * weight * d_im;
+  int64_t z_re = eqr_rnd(s_re, 13);
+  int64_t z_im = eqr_rnd(s_im, 13);
+
+  apb(1, EQR_IQ_M0, 16384, NULL);
+  apb(1, EQR_IQ_M1, 16384u << 16, NULL);
+  apb(1, EQR_DELAY, 2, NULL);
+  apb(1, EQR_DISC_SHIFT(0), 13, NULL);
+  apb(1, EQR_CENTRE_I(0), (uint32_t)z_re & 0x3FFFF, NULL);
+  apb(1, EQR_CENTRE_Q(0), (uint32_t)z_im & 0x3FFFF, NULL);
+  apb(1, EQR_ROT(0), 16384, NULL);
+  apb(1, EQR_B01(0), 23170u | 23170u << 16, NULL);
+  apb(1, EQR_E01(0), (uint32_t)e01 & 0xFFFFF, NULL);
+  apb(1, EQR_E02(0), (uint32_t)(-500) & 0xFFFFF, NULL);
+  apb(1, EQR_E12(0), (uint32_t)(-500) & 0xFFFFF, NULL);
+  apb(1, EQR_CONF_LO(0), 20, NULL);
+  apb(1, EQR_CONF_HI(0), 40, NULL);
+  apb(1, EQR_RADIUS2_LO(0), 0xFFFFFFFFu, NULL);
+  apb(1, EQR_RADIUS2_HI(0), 0xFF, NULL);
+  for (int k = 0; k < length; k++) write64((int)EQR_KERNEL(0, k), (uint64_t)weight);
+  apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+  run(4);
+
+  uint64_t program[] = {
+      EQR_F_OP(EQR_OP_SETREF) | EQR_F_BASE(2) | EQR_F_T(10),
+      measure(0, length),
+      EQR_F_OP(EQR_OP_HALT),
+  };
+  for (int i = 0; i < 3; i++) write64((int)EQR_PROG(i), program[i]);
+  apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+  run(150);
+  constant_input = 0;
+
+  uint64_t beat1;
+  int iq_tol, ideal_kind;
+  double ideal_i, ideal_q;
+  check(eqr_model_pop_record(beat0, &beat1, mask0, &iq_tol, &ideal_kind, &ideal_i, &ideal_q), "record predicted");
+  printf("  z (%lld, %lld), residual %.4f + %.4f j\n", (long long)z_re, (long long)z_im,
+         ldexp((double)s_re, -13) - (double)z_re, ldexp((double)s_im, -13) - (double)z_im);
+}
+
+static void test_guard_record(void) {
+  const uint64_t state_field = 3ull << 24;
+  uint64_t beat0, mask0;
+
+  printf("end to end: s01 = 0 in the integer chain and -0.18 unrounded, guard 0\n");
+  long checked = eqr_m.records_state_checked;
+  guard_record(0, &beat0, &mask0);
+  check_value((beat0 >> 24) & 3, 1, "record state is the bit-true state 1");
+  check_value((beat0 >> 26) & 3, 0, "record confidence 0");
+  check_value((beat0 >> 28) & 0x7FF, EQR_FLAG_GUARD, "record flags GUARD");
+  check_value(mask0, ~0ull, "record fully checked");
+  check_value(eqr_m.records_state_checked - checked, 0, "state not counted as compared with the double model");
+
+  printf("end to end: s01 = 6 in the integer chain, guard 0\n");
+  checked = eqr_m.records_state_checked;
+  guard_record(6, &beat0, &mask0);
+  check_value((beat0 >> 24) & 3, 1, "record state 1");
+  check_value((beat0 >> 26) & 3, 1, "record confidence 1");
+  check_value((beat0 >> 28) & 0x7FF, 0, "record flags clear");
+  check_value(mask0, ~0ull, "record fully checked");
+  check_value(eqr_m.records_state_checked - checked, 1, "state compared with the double model");
+  uint64_t other = beat0 & ~state_field;
+  check(((other ^ beat0) & mask0) != 0, "a record with state 0 is a mismatch");
 }
 
 static void test_late_and_timeout(void) {
@@ -1843,9 +2063,12 @@ int main(void) {
   test_correction();
   test_precision_bound();
   test_discriminator();
+  test_guard_band();
+  test_rounding_allowance();
   test_early();
   test_feedback(0);
   test_feedback(1);
+  test_guard_record();
   test_late_and_timeout();
   test_resolution();
   test_link();
