@@ -738,16 +738,21 @@ static void finish_fault_mix(void) {
   int shots, saturated, gapped, decayed;
   eqr_stim_counts(&shots, &saturated, &gapped, &decayed);
   unsigned flag_counts[11] = {0};
-  int unchecked = 0, mismatched = 0;
+  int unchecked = 0, guarded = 0, mismatched = 0, guard_differs = 0;
+  uint64_t state_field = 3ull << EQR_REC_STATE_SHIFT;
   for (int index = 0; index < seen_record_count(); index++) {
     const struct seen_record *entry = seen_record_at(index);
     unsigned flags = REC_FLAGS(entry->beat0);
     for (int bit = 0; bit < 11; bit++) flag_counts[bit] += (flags >> bit) & 1;
-    uint64_t state_field = 3ull << EQR_REC_STATE_SHIFT;
+    unsigned compared = REC_FLAGS(entry->mask0);
+    guard_differs += ((flags ^ REC_FLAGS(entry->expect0)) & compared & EQR_FLAG_GUARD) != 0;
+
+    /* A result the model cannot follow has its state masked */
     if (!(entry->mask0 & state_field)) {
       unchecked++;
       continue;
     }
+    if (REC_FLAGS(entry->expect0) & EQR_FLAG_GUARD) guarded++;
     if ((entry->beat0 ^ entry->expect0) & state_field) mismatched++;
   }
   report("faults injected: %d shots, %d saturation bursts, %d valid gaps, %d corrupted frames, "
@@ -757,9 +762,12 @@ static void finish_fault_mix(void) {
          "COLLISION %u, ABORTED %u, EARLY %u",
          flag_counts[0], flag_counts[1], flag_counts[2], flag_counts[3], flag_counts[4], flag_counts[5],
          flag_counts[6], flag_counts[7], flag_counts[10]);
-  report("%d records with the state in the guard band, %d state mismatches outside it", unchecked, mismatched);
+  report("%d records with GUARD expected, %d GUARD flags differ, %d records the model cannot follow, "
+         "%d state mismatches",
+         guarded, guard_differs, unchecked, mismatched);
   checkf(shots == mix_shots, "%d readouts played, expected %d", shots, mix_shots);
-  checkf(mismatched == 0, "%d unflagged state mismatches against the model", mismatched);
+  checkf(mismatched == 0, "%d state mismatches against the model", mismatched);
+  checkf(guard_differs == 0, "%d GUARD flags differ from the model", guard_differs);
   checkf(saturated > 0 && flag_counts[0] > 0, "saturation bursts were injected and flagged");
   if (EQR_NUM_PEERS > 0) {
     check_paths();

@@ -167,17 +167,26 @@ static void finish_accuracy(void) {
   static const uint64_t state_field = 3ull << EQR_REC_STATE_SHIFT;
   long outside[EQR_STIM_TONES] = {0};
   long results[EQR_STIM_TONES] = {0};
-  long mismatches = 0;
+  long guarded[EQR_STIM_TONES] = {0};
+  long mismatches = 0, unchecked = 0, guard_differs = 0, conf_differs = 0;
   long largest = 0;
 
   for (int index = 0; index < seen_record_count(); index++) {
     const struct seen_record *entry = seen_record_at(index);
     int tone = REC_TONE(entry->beat0);
     results[tone]++;
-    if ((entry->mask0 & state_field) == state_field && !(REC_FLAGS(entry->expect0) & EQR_FLAG_GUARD)) {
+    if ((entry->mask0 & state_field) != state_field) unchecked++;
+
+    /* Compare the state on every result that the model does not flag GUARD */
+    if (REC_FLAGS(entry->expect0) & EQR_FLAG_GUARD) {
+      guarded[tone]++;
+    } else {
       outside[tone]++;
       if (REC_STATE(entry->beat0) != REC_STATE(entry->expect0)) mismatches++;
     }
+    guard_differs += ((REC_FLAGS(entry->beat0) ^ REC_FLAGS(entry->expect0)) & EQR_FLAG_GUARD) != 0;
+    conf_differs += REC_CONF(entry->beat0) != REC_CONF(entry->expect0);
+
     long difference_i = labs((long)REC_I(entry->beat1) - (long)REC_I(entry->expect1));
     long difference_q = labs((long)REC_Q(entry->beat1) - (long)REC_Q(entry->expect1));
     if (difference_i > largest) largest = difference_i;
@@ -187,17 +196,23 @@ static void finish_accuracy(void) {
   report("SNR is |mean of state 1 - mean of state 0| / noise sigma of the integrated point, 2 A sqrt(4 L) / sigma");
   report("%s SNR %.0f: amplitude %.0f LSB, sample noise sigma %.1f LSB, window %d cycles", level->name, level->snr,
          ACCURACY_AMPLITUDE, stim.noise_sigma, ACCURACY_LENGTH);
-  long total_outside = 0;
+  long total_outside = 0, total_guarded = 0;
   for (int tone = 0; tone < scenario_tones; tone++) {
-    report("%s SNR tone %d: %ld shots, %ld outside the guard band", level->name, tone, results[tone], outside[tone]);
+    report("%s SNR tone %d: %ld shots, %ld with GUARD, %ld states compared", level->name, tone, results[tone],
+           guarded[tone], outside[tone]);
     checkf(results[tone] == ACCURACY_SHOTS, "tone %d has %ld results, expected %d", tone, results[tone],
            ACCURACY_SHOTS);
     total_outside += outside[tone];
+    total_guarded += guarded[tone];
   }
-  report("%s SNR: %d shots per tone, %ld results outside the guard band, %ld state mismatches, "
-         "largest IQ difference %ld LSB",
-         level->name, ACCURACY_SHOTS, total_outside, mismatches, largest);
-  checkf(mismatches == 0, "%ld state mismatches outside the guard band", mismatches);
+  report("%s SNR: %d shots per tone, %ld results with GUARD, %ld states compared, %ld state mismatches, "
+         "%ld GUARD flags and %ld confidence codes differ, largest IQ difference %ld LSB",
+         level->name, ACCURACY_SHOTS, total_guarded, total_outside, mismatches, guard_differs, conf_differs,
+         largest);
+  checkf(mismatches == 0, "%ld state mismatches on results without GUARD", mismatches);
+  checkf(guard_differs == 0 && conf_differs == 0, "%ld GUARD flags and %ld confidence codes differ from the model",
+         guard_differs, conf_differs);
+  checkf(unchecked == 0, "%ld records with the state left unchecked", unchecked);
   checkf(largest <= IQ_LIMIT, "largest IQ difference %ld LSB, limit %d", largest, IQ_LIMIT);
   checkf(total_outside > 0, "some results lie outside the guard band");
 }
