@@ -217,12 +217,227 @@ static void finish_accuracy(void) {
   checkf(total_outside > 0, "some results lie outside the guard band");
 }
 
+/* Results just outside the guard band of the integer chain */
+#define GUARD_LENGTH 32
+#define GUARD_SHIFT 13
+#define GUARD_ALLOWANCE 6
+#define GUARD_FAR 500
+#define GUARD_RAW_I 9
+#define GUARD_RAW_Q (-5)
+#define NORMAL_45 23170
+
+/* From the reference model */
+void eqr_nco(uint32_t phi, int *sin_out, int *cos_out);
+
+struct guard_case {
+  int guard, conf_lo, conf_hi;
+  int state, margin;
+  int report;
+};
+
+static const struct guard_case guard_cases[] = {
+    {0, 20, 40, 1, 0, 1},
+    {0, 20, 40, 0, 5, 0},    {0, 20, 40, 0, 6, 0},     {0, 20, 40, 0, 7, 0},
+    {0, 20, 40, 1, 5, 0},    {0, 20, 40, 1, 6, 0},     {0, 20, 40, 2, 5, 0},
+    {0, 20, 40, 2, 6, 0},    {0, 20, 40, 2, 7, 0},     {0, 20, 40, 0, 19, 0},
+    {0, 20, 40, 1, 20, 0},   {0, 20, 40, 2, 39, 0},    {0, 20, 40, 0, 40, 0},
+    {0, 0, 3, 1, 5, 0},      {0, 0, 3, 1, 6, 0},       {40, 46, 47, 0, 39, 0},
+    {40, 46, 47, 1, 40, 0},  {40, 46, 47, 2, 45, 0},   {40, 46, 47, 0, 46, 0},
+    {40, 46, 47, 1, 47, 0},  {40, 100, 200, 2, 45, 0}, {40, 100, 200, 0, 46, 0},
+    {40, 100, 200, 1, 47, 0}, {40, 100, 200, 2, 99, 0}, {40, 100, 200, 0, 100, 0},
+    {40, 100, 200, 1, 199, 0}, {40, 100, 200, 2, 200, 0},
+};
+
+#define GUARD_CASES ((int)(sizeof guard_cases / sizeof guard_cases[0]))
+
+struct guard_tone {
+  uint32_t phase;
+  int32_t weight_re, weight_im;
+  int64_t sum_re, sum_im;
+  int64_t z_re, z_im;
+};
+
+static struct guard_tone guard_tones[EQR_STIM_TONES];
+
+static uint32_t guard_pair(int32_t low, int32_t high) { return ((uint32_t)low & 0xFFFFu) | ((uint32_t)high & 0xFFFFu) << 16; }
+
+static int64_t round_shift(int64_t value, int shift) { return (value + ((int64_t)1 << (shift - 1))) >> shift; }
+
+/* Integrated sum of a constant sample at F = 0, rounded as the demodulator rounds it */
+static void guard_sum(struct guard_tone *entry) {
+  int sin_v, cos_v;
+  eqr_nco(entry->phase, &sin_v, &cos_v);
+  int64_t corrected_i = 16 * GUARD_RAW_I;
+  int64_t corrected_q = 16 * GUARD_RAW_Q;
+  int64_t d_re = round_shift(4 * (corrected_i * cos_v + corrected_q * sin_v), 19);
+  int64_t d_im = round_shift(4 * (corrected_q * cos_v - corrected_i * sin_v), 19);
+  entry->sum_re = GUARD_LENGTH * (entry->weight_re * d_re - entry->weight_im * d_im);
+  entry->sum_im = GUARD_LENGTH * (entry->weight_re * d_im + entry->weight_im * d_re);
+  entry->z_re = round_shift(entry->sum_re, GUARD_SHIFT);
+  entry->z_im = round_shift(entry->sum_im, GUARD_SHIFT);
+}
+
+/* Sum of the two rounding residuals of z, which sets the sign of the unrounded s01 at e01 = 0 */
+static double guard_residual(const struct guard_tone *entry) {
+  return ldexp((double)entry->sum_re, -GUARD_SHIFT) - (double)entry->z_re +
+         ldexp((double)entry->sum_im, -GUARD_SHIFT) - (double)entry->z_im;
+}
+
+/* Offsets that put every s on its offset, with the case's state at its margin */
+static void guard_offsets(const struct guard_case *entry, int32_t *e01, int32_t *e02, int32_t *e12) {
+  if (entry->report) {
+    *e01 = 0;
+    *e02 = -GUARD_FAR;
+    *e12 = -GUARD_FAR;
+  } else if (entry->state == 0) {
+    *e01 = -entry->margin;
+    *e02 = -GUARD_FAR;
+    *e12 = -GUARD_FAR;
+  } else if (entry->state == 1) {
+    *e01 = GUARD_FAR;
+    *e02 = -GUARD_FAR;
+    *e12 = -entry->margin;
+  } else {
+    *e01 = -GUARD_FAR;
+    *e02 = entry->margin;
+    *e12 = GUARD_FAR;
+  }
+}
+
+static void guard_swap(void) {
+  write_reg(EQR_CTRL, EQR_CTRL_SWAP);
+  idle(8);
+  expect_reg(EQR_STATUS, 0, EQR_STATUS_SWAP_PENDING);
+  write_reg(EQR_IRQ_STATUS, 0x3Fu);
+}
+
+static void build_guard_edge(void) {
+  int tones = EQR_NUM_TONES;
+  struct profile shape = {tones, GUARD_LENGTH, 0, 0, 1, 0};
+  scenario_tones = tones;
+
+  /* Set a constant converter output with no tone and no noise */
+  default_stim(tones, GUARD_LENGTH);
+  for (int tone = 0; tone < EQR_STIM_TONES; tone++) stim.amplitude[tone] = 0.0;
+  stim.noise_sigma = 0.0;
+  stim.dc_i = GUARD_RAW_I;
+  stim.dc_q = GUARD_RAW_Q;
+  stim.p_excited = 0.0;
+  stim.p_leak = 0.0;
+  stim.p_decay = 0.0;
+
+  /* Pick weights whose residual sum alternates in sign from tone to tone */
+  for (int tone = 0; tone < tones; tone++) {
+    struct guard_tone *entry = &guard_tones[tone];
+    double angle = 0.3 + 0.7 * tone;
+    entry->phase = 0x01234567u + 0x10000000u * (uint32_t)tone;
+    entry->weight_im = clamp16(UNIT_WEIGHT * sin(angle));
+    for (int step = 0; step < 256; step++) {
+      entry->weight_re = clamp16(UNIT_WEIGHT * cos(angle)) + step;
+      guard_sum(entry);
+      double residual = guard_residual(entry);
+      if (tone % 2 == 0 ? residual < -0.05 : residual > 0.05) break;
+    }
+  }
+
+  note("constant (9, -5) at F = 0, centre on the rounded z of each tone");
+  write_reg(EQR_DELAY, (uint32_t)stim.delay_cycles | (uint32_t)stim.delay_samples << 8);
+  write_reg(EQR_DC, 0);
+  write_reg(EQR_IQ_M0, guard_pair(16384, 0));
+  write_reg(EQR_IQ_M1, guard_pair(0, 16384));
+  for (int tone = 0; tone < tones; tone++) {
+    const struct guard_tone *entry = &guard_tones[tone];
+    write_reg(EQR_NCO_FREQ(tone), 0);
+    write_reg(EQR_NCO_PHASE(tone), entry->phase);
+    write_reg(EQR_INTEG(tone), 1u << EQR_INTEG_MIN_LENGTH_SHIFT);
+    write_reg(EQR_DISC_SHIFT(tone), GUARD_SHIFT);
+    write_reg(EQR_CENTRE_I(tone), (uint32_t)entry->z_re & 0x3FFFFu);
+    write_reg(EQR_CENTRE_Q(tone), (uint32_t)entry->z_im & 0x3FFFFu);
+    write_reg(EQR_ROT(tone), guard_pair(16384, 0));
+    write_reg(EQR_RADIUS2_LO(tone), 0xFFFFFFFFu);
+    write_reg(EQR_RADIUS2_HI(tone), 0xFFu);
+    uint64_t word = (uint64_t)(uint16_t)entry->weight_re | (uint64_t)(uint16_t)entry->weight_im << 16;
+    for (int index = 0; index < GUARD_LENGTH; index++) write_word(EQR_KERNEL(tone, index), word);
+  }
+  backpressure_program(&shape, 1, GUARD_LENGTH + 16);
+
+  /* Run one shot per case, every tone on the same boundaries */
+  for (int index = 0; index < GUARD_CASES; index++) {
+    const struct guard_case *entry = &guard_cases[index];
+    int32_t e01, e02, e12;
+    guard_offsets(entry, &e01, &e02, &e12);
+    if (entry->report) note("guard 0, s01 = 0 in the integer chain, normals 23170 on s01 only");
+    for (int tone = 0; tone < tones; tone++) {
+      write_reg(EQR_B01(tone), guard_pair(NORMAL_45, NORMAL_45));
+      write_reg(EQR_B02(tone), entry->report ? 0 : guard_pair(-NORMAL_45, NORMAL_45));
+      write_reg(EQR_B12(tone), entry->report ? 0 : guard_pair(NORMAL_45, -NORMAL_45));
+      write_reg(EQR_E01(tone), (uint32_t)e01 & 0xFFFFFu);
+      write_reg(EQR_E02(tone), (uint32_t)e02 & 0xFFFFFu);
+      write_reg(EQR_E12(tone), (uint32_t)e12 & 0xFFFFFu);
+      write_reg(EQR_GUARD(tone), (uint32_t)entry->guard);
+      write_reg(EQR_CONF_LO(tone), (uint32_t)entry->conf_lo);
+      write_reg(EQR_CONF_HI(tone), (uint32_t)entry->conf_hi);
+    }
+    guard_swap();
+    run_to_halt(4000, EQR_STATE_HALTED);
+    drain(4000);
+  }
+  expected_records = GUARD_CASES * tones;
+}
+
+static void finish_guard_edge(void) {
+  int compared = 0, guarded = 0, flipped = 0;
+  int iq_shift = 18 + log2_int(EQR_MAX_WINDOW);
+  for (int index = 0; index < seen_record_count(); index++) {
+    const struct seen_record *record = seen_record_at(index);
+    unsigned shot = REC_SHOT(record->beat0);
+    int tone = REC_TONE(record->beat0);
+    if ((int)shot >= GUARD_CASES || tone >= scenario_tones) {
+      checkf(0, "record of shot %u tone %d outside the plan", shot, tone);
+      continue;
+    }
+    const struct guard_case *entry = &guard_cases[shot];
+    const struct guard_tone *setting = &guard_tones[tone];
+
+    /* Work out the record from the rule, every s on its offset */
+    int band = entry->margin < entry->guard + GUARD_ALLOWANCE;
+    int conf = band ? 0 : entry->margin >= entry->conf_hi ? 3 : entry->margin >= entry->conf_lo ? 2 : 1;
+    unsigned flags = band ? EQR_FLAG_GUARD : 0;
+    int state = REC_STATE(record->beat0);
+    checkf(state == entry->state && REC_CONF(record->beat0) == conf && REC_FLAGS(record->beat0) == flags,
+           "shot %u tone %d, guard %d, state %d at margin %d: state %d, confidence %d, flags 0x%03x, expected "
+           "state %d, confidence %d, flags 0x%03x",
+           shot, tone, entry->guard, entry->state, entry->margin, state, REC_CONF(record->beat0),
+           REC_FLAGS(record->beat0), entry->state, conf, flags);
+    checkf(REC_I(record->beat1) == (int32_t)round_shift(setting->sum_re, iq_shift) &&
+               REC_Q(record->beat1) == (int32_t)round_shift(setting->sum_im, iq_shift),
+           "shot %u tone %d: IQ (%d, %d) against the sum worked out here", shot, tone, REC_I(record->beat1),
+           REC_Q(record->beat1));
+    if (band) {
+      guarded++;
+    } else {
+      compared++;
+    }
+    if (entry->report) {
+      double s01 = NORMAL_45 / 32768.0 * guard_residual(setting);
+      int unrounded = s01 < 0 ? 0 : 1;
+      flipped += unrounded != state;
+      report("tone %d: s01 = 0 in the integer chain, %.4f unrounded, state %d, flags 0x%03x", tone, s01, state,
+             REC_FLAGS(record->beat0));
+    }
+  }
+  report("%d results with GUARD, %d outside the band, %d tones at s01 = 0 whose unrounded state differs", guarded,
+         compared, flipped);
+  checkf(flipped > 0, "the unrounded state differs at s01 = 0 on some tone");
+}
+
 const struct scenario eqr_target_scenarios[] = {
     {"feedback_latency", build_feedback_latency, finish_feedback_latency},
     {"early_latency", build_early_latency, finish_early_latency},
     {"accuracy_low", build_accuracy_low, finish_accuracy},
     {"accuracy_mid", build_accuracy_mid, finish_accuracy},
     {"accuracy_high", build_accuracy_high, finish_accuracy},
+    {"guard_edge", build_guard_edge, finish_guard_edge},
 };
 
 const int eqr_target_scenario_count = (int)(sizeof eqr_target_scenarios / sizeof eqr_target_scenarios[0]);
