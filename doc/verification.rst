@@ -46,6 +46,18 @@ also compared with the model's ideal result (exact sine and cosine, unrounded
 correction, one rounding at the output), and more than 2 LSB fails the
 scenario. Each scenario prints its largest deviation from the ideal result.
 
+The GUARD flag and the confidence code of a full result are predicted bit-true
+from the integer chain of the interface specification, section
+Discrimination. The expected state depends on GUARD. On a result without
+GUARD it is the model's double-precision state, computed from the same sum
+without rounding, so a design state that differs from it is a mismatch with no
+tolerance. On a result with GUARD it is the state of the integer chain. Apart
+from results that the model does not follow, the only discriminator output
+left unchecked is OUTLIER on a result whose radius lies within the fixed-point
+rounding of ``radius2``. ``make model-test`` also draws 400,000 points near the
+boundaries, at the largest rotations and normals, and checks that no result
+without GUARD has a double-precision state other than its integer one.
+
 The scoreboard also checks the order of records and capture packets on the
 stream. The model gives the cycles in which the two beats of each record enter
 the record FIFO, the first and second cycles after the record builder starts
@@ -109,6 +121,34 @@ queue entry is freed, the address recorded by each kind of abort, and RTIME
 after a WAIT that completes at once. ``make tb-test-ends`` runs the suite,
 without the three accuracy runs, on NUM_TONES 1, MAX_WINDOW 64 and 512 and
 NUM_PEERS 0.
+
+The scenarios below check the assigned state. Every state mismatch on a result
+without GUARD fails them, and so does every GUARD flag or confidence code that
+differs from the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Purpose
+   * - ``accuracy_low``, ``accuracy_mid``, ``accuracy_high``
+     - 10,000 back-to-back 32-cycle shots per tone at separation SNRs of 2, 4
+       and 8, with the guard of the derived calibration (0.08 of the distance
+       from the centre to a state point). Each prints, per tone, the results
+       with GUARD and the states compared
+   * - ``fault_mix``
+     - 2,000 shots on every tone with saturation bursts, valid gaps, corrupted
+       peer frames and a sink ready in 85 percent of cycles. It prints the
+       records with GUARD and the records that the model cannot follow
+   * - ``guard_edge``
+     - A constant sample at F = 0, with each tone's centre on the rounded z of
+       its own sum, so that every s of the integer chain equals its offset. One
+       shot per case sets the margin of state 0, 1 or 2 to guard + 5, + 6 and
+       + 7 at guard 0 and 40, one below and at ``conf_lo`` and ``conf_hi``, and
+       at guard + 5 with ``conf_hi`` below it. The first shot has s01 = 0 at
+       guard 0, which gives state 1 in the integer chain, while the unrounded
+       s01 is negative on every even tone and gives state 0. The scenario
+       works out each record's state, confidence, flags and IQ itself
 
 The release scenarios below aim at data corruption and hangs. Their expected
 values come from the model, as in every scenario, and each adds its own checks
@@ -319,8 +359,8 @@ timing is not caught.
 A swap requested while the datapath is idle is exact. Every other interrupt
 source, the W1C clears and the writes of IRQ_ENABLE are compared in the exact
 cycle. Apart from these margins, ``irq_o`` is also left unchecked while the
-model cannot tell whether an OUTLIER or GUARD result was counted (a margin near
-its limit, or a result that the model does not follow), until a W1C write
+model cannot tell whether an OUTLIER result was counted (a radius near
+``radius2``, or a result that the model does not follow), until a W1C write
 clears IRQ_STATUS.ERROR.
 
 A window whose readout trigger an abort or a host stop discards becomes null
