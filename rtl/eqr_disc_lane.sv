@@ -142,11 +142,10 @@ module eqr_disc_lane
   logic clip_s11;
 
   // Decision signals
-  logic [MARGIN_W-1:0] level_s11[LEVELS];
   logic [LEVELS-1:0] at_least_s11[BOUNDARIES];
   logic [LEVELS-1:0] margin_ok_s11;
   logic [LEVELS-1:0] none_ok_s11;
-  logic [MARGIN_W-1:0] level_negated_s11[LEVELS];
+  logic [MARGIN_W:0] level_negated_s11[LEVELS];
   logic [MARGIN_W-1:0] magnitude_s11[BOUNDARIES];
   state_e region_s11;
   state_e state_s11;
@@ -206,14 +205,14 @@ module eqr_disc_lane
     return result;
   endfunction
 
-  // Is the magnitude m + negative at least the level, given the level's negation.
+  // Is the magnitude m + negative at least the level, given the level's negation one bit wider.
   // This is the carry out of m - level + negative, so one carry chain decides it.
   function automatic logic magnitude_at_least(input logic [MARGIN_W-1:0] magnitude,
                                               input logic negative,
-                                              input logic [MARGIN_W-1:0] level_negated);
-    logic [MARGIN_W:0] sum;
-    sum = {1'b0, magnitude} + {1'b0, level_negated} + (MARGIN_W + 1)'(negative);
-    return sum[MARGIN_W];
+                                              input logic [MARGIN_W:0] level_negated);
+    logic [MARGIN_W+1:0] sum;
+    sum = {2'b0, magnitude} + {1'b0, level_negated} + (MARGIN_W + 2)'(negative);
+    return sum[MARGIN_W+1];
   endfunction
 
   // Negate every nonzero digit
@@ -549,18 +548,19 @@ module eqr_disc_lane
   // Radius test
   assign outlier_s11 = square_sum_s11 > cfg_disc_i.radius2;
 
-  // Margin tests against each level, per boundary
-  assign level_s11[LEVEL_GUARD] = cfg_disc_i.guard;
-  assign level_s11[LEVEL_LO] = cfg_disc_i.conf_lo;
-  assign level_s11[LEVEL_HI] = cfg_disc_i.conf_hi;
-
-  // Negate each level once for the three boundaries.
-  // A level of 0 negates to 0 and has no carry out, so it is met by the zero test instead.
+  // Negate each level once for the three boundaries, one bit wider than a margin
   always_comb begin
-    for (int level = 0; level < LEVELS; level++) begin
-      level_negated_s11[level] = -level_s11[level];
-      none_ok_s11[level] = (level_s11[level] == '0);
-    end
+    // Form -(guard + allowance) as ~guard - (allowance - 1) in one adder. The level can pass 21
+    // bits and is never 0, so a NONE result, whose margin is 0, never meets it.
+    level_negated_s11[LEVEL_GUARD] = ~{1'b0, cfg_disc_i.guard} -
+        (MARGIN_W + 1)'(DISC_ROUNDING_ALLOWANCE - 1);
+    none_ok_s11[LEVEL_GUARD] = 1'b0;
+
+    // A confidence level of 0 has no carry out this way, so the zero test meets it instead
+    level_negated_s11[LEVEL_LO] = {1'b1, -cfg_disc_i.conf_lo};
+    level_negated_s11[LEVEL_HI] = {1'b1, -cfg_disc_i.conf_hi};
+    none_ok_s11[LEVEL_LO] = (cfg_disc_i.conf_lo == '0);
+    none_ok_s11[LEVEL_HI] = (cfg_disc_i.conf_hi == '0);
   end
 
   // Take |s| - 1 of a negative distance as its inverse
@@ -609,19 +609,17 @@ module eqr_disc_lane
       flags_s11.early = 1'b1;
     end else begin
       state_s11 = region_s11;
-      if (region_s11 == STATE_NONE) begin
+      flags_s11.guard = !margin_ok_s11[LEVEL_GUARD];
+      if (flags_s11.guard) begin
         confidence_s11 = 2'd0;
       end else if (margin_ok_s11[LEVEL_HI]) begin
         confidence_s11 = 2'd3;
       end else if (margin_ok_s11[LEVEL_LO]) begin
         confidence_s11 = 2'd2;
-      end else if (margin_ok_s11[LEVEL_GUARD]) begin
-        confidence_s11 = 2'd1;
       end else begin
-        confidence_s11 = 2'd0;
+        confidence_s11 = 2'd1;
       end
-      flags_s11.guard = (region_s11 == STATE_NONE) || !margin_ok_s11[LEVEL_GUARD];
-      flags_s11.outlier = outlier_s11;
+      flags_s11.outlier   = outlier_s11;
       flags_s11.saturated = clip_s11;
     end
   end

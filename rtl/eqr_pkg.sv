@@ -66,6 +66,9 @@ package eqr_pkg;
   parameter int THR_W = 16;
   parameter int SHIFT_W = 6;
 
+  // Discriminator rounding allowance, in distance LSB
+  parameter int DISC_ROUNDING_ALLOWANCE = 6;
+
   // Sequencer
   parameter int PROG_DEPTH = 1024;
   parameter int PC_W = 10;
