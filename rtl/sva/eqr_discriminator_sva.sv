@@ -14,6 +14,7 @@ module eqr_discriminator_sva
 
   localparam int LATENCY = STAGE_RESULT - STAGE_INTEG;
   localparam longint IQ_LIMIT = 1 << 17;
+  localparam int MARGIN_LIMIT = 1 << (S_W - 1);
 
   // Start the flag low, not random. With rst_n held low from time zero no reset edge
   // arrives, and every register keeps its random initial value until the first clock edge.
@@ -24,6 +25,8 @@ module eqr_discriminator_sva
   logic [MAX_TONES-1:0] input_valid;
   logic [MAX_TONES-1:0] outlier_valid;
   logic [MAX_TONES-1:0] guard_valid;
+  logic [MAX_TONES-1:0] full_valid;
+  logic [MAX_TONES-1:0] all_guarded;
 
   // Start checking the cycle after reset. Using rst_n directly in disable iff
   // makes Verilator report it as both a synchronous and an asynchronous net.
@@ -40,6 +43,8 @@ module eqr_discriminator_sva
       input_valid[tone]   = integ_disc_res_s8_i[tone].valid;
       outlier_valid[tone] = disc_result_s12_o[tone].valid && disc_result_s12_o[tone].flags.outlier;
       guard_valid[tone]   = disc_result_s12_o[tone].valid && disc_result_s12_o[tone].flags.guard;
+      full_valid[tone]    = disc_result_s12_o[tone].valid && !disc_result_s12_o[tone].flags.early;
+      all_guarded[tone]   = int'(cfg_disc_i[tone].guard) + DISC_ROUNDING_ALLOWANCE > MARGIN_LIMIT;
     end
   end
 
@@ -117,6 +122,16 @@ module eqr_discriminator_sva
       assert property (@(posedge clk) disable iff (!checks_on_q)
         disc_result_s12_o[tone].valid && (disc_result_s12_o[tone].state == STATE_NONE) |->
           disc_result_s12_o[tone].flags.guard);
+
+      a_guard_confidence :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        full_valid[tone] |->
+          (disc_result_s12_o[tone].flags.guard == (disc_result_s12_o[tone].confidence == 2'd0)));
+
+      // No margin reaches a guard level above the largest distance magnitude
+      a_guard_past_margins :
+      assert property (@(posedge clk) disable iff (!checks_on_q)
+        full_valid[tone] && all_guarded[tone] |-> disc_result_s12_o[tone].flags.guard);
 
       a_own_flags_only :
       assert property (@(posedge clk) disable iff (!checks_on_q)
