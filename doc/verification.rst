@@ -28,8 +28,9 @@ Tests
    * - ``make integ-test``
      - Integrator and discriminator against their own C reference: weighting,
        accumulation at full scale over MAX_WINDOW cycles, threshold shifts 0
-       to 63, the output and z rounding points, bank swaps and reset under
-       traffic
+       to 63, the output and z rounding points, guard and confidence levels
+       placed on the margin and at the top of their range, bank swaps and
+       reset under traffic
    * - ``make seq-test``
      - Sequencer against the test's own program encoder and reference timing:
        WAIT and BRANCH timing for every completion delay, RTIME, the timeout

@@ -10,6 +10,7 @@
 #define TONES 8
 #define Z_BITS 18
 #define UV_BITS 20
+#define ROUNDING_ALLOWANCE 6
 
 /* Result states and flag bits */
 #define STATE_0 0
@@ -146,22 +147,21 @@ void integ_ref_discriminate(int tone, long long s_re, long long s_im, int *state
   for (int m = 0; m < 3; m++) s[m] = rnd(cal->a[m] * u + cal->b[m] * v, 15) + cal->e[m];
   int64_t margin;
   *state = region(s, &margin);
+  int guarded = *state == STATE_NONE || margin < cal->guard + ROUNDING_ALLOWANCE;
 
-  if (*state == STATE_NONE)
+  if (guarded)
     *conf = 0;
   else if (margin >= cal->conf_hi)
     *conf = 3;
   else if (margin >= cal->conf_lo)
     *conf = 2;
-  else if (margin >= cal->guard)
-    *conf = 1;
   else
-    *conf = 0;
+    *conf = 1;
 
   *flags = 0;
   if (saturated) *flags |= FLAG_SATURATED;
   if ((uint64_t)(u * u + v * v) > cal->radius2) *flags |= FLAG_OUTLIER;
-  if (*state == STATE_NONE || margin < cal->guard) *flags |= FLAG_GUARD;
+  if (guarded) *flags |= FLAG_GUARD;
 }
 
 /* End the run with the status of the checks */

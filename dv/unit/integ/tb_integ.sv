@@ -1624,6 +1624,112 @@ module tb_integ;
     end_test();
   endtask
 
+  // Guard and confidence levels placed on the margin
+  localparam longint LEVEL_MAX = (longint'(1) << MARGIN_W) - 1;
+  localparam longint OFFSET_LIMIT = longint'(1) << (UV_W - 1);
+
+  function automatic longint limit_level(longint level);
+    if (level < 0) return 0;
+    if (level > LEVEL_MAX) return LEVEL_MAX;
+    return level;
+  endfunction
+
+  function automatic longint draw_level(longint margin);
+    case (rand64() % 8)
+      0: return 0;
+      1: return LEVEL_MAX;
+      2: return rand_range(0, LEVEL_MAX);
+      default: return limit_level(margin + rand_range(-1, 1));
+    endcase
+  endfunction
+
+  // Zero normals make each distance its offset e, and all three offsets share one magnitude, so
+  // the margin of every region but NONE is that magnitude.
+  task automatic test_guard_levels();
+    localparam int CASES = 1200;
+    int guard_band;
+    int guard_edge;
+    int guard_wide;
+    int conf_edge;
+    int none_cases;
+    begin_test("guard_levels");
+    reset_settings();
+    for (int t = 0; t < NUM_TONES; t++) load_constant(t, 16384, 0, W_MIN, W_MAX);
+    swap_banks();
+    guard_band = 0;
+    guard_edge = 0;
+    guard_wide = 0;
+    conf_edge  = 0;
+    none_cases = 0;
+
+    for (int first = 0; first < CASES; first += NUM_TONES) begin
+      push_window(MIN_LENGTH, all_tones(), 1);
+      for (int t = 0; t < NUM_TONES; t++) begin
+        cfg_disc_t cal;
+        longint margin;
+        longint guard;
+        longint level;
+        bit negative[3];
+        longint offset[3];
+
+        // Draw the margin, small, random or the largest negative offset
+        case (rand64() % 4)
+          0: margin = rand_range(0, 3 * DISC_ROUNDING_ALLOWANCE);
+          1: margin = OFFSET_LIMIT;
+          default: margin = rand_range(0, OFFSET_LIMIT - 1);
+        endcase
+        for (int b = 0; b < 3; b++) begin
+          negative[b] = margin == OFFSET_LIMIT || (margin > 0 && rand64() % 2 == 1);
+          offset[b]   = negative[b] ? -margin : margin;
+        end
+
+        // Place the guard on its band, at the top of its range or at 0
+        case (rand64() % 6)
+          0: guard = LEVEL_MAX - rand_range(0, DISC_ROUNDING_ALLOWANCE + 1);
+          1: guard = 0;
+          default: guard = limit_level(margin - DISC_ROUNDING_ALLOWANCE + rand_range(-2, 1));
+        endcase
+
+        cal = designed_disc(16, 0);
+        cal.a01 = '0;
+        cal.b01 = '0;
+        cal.a02 = '0;
+        cal.b02 = '0;
+        cal.a12 = '0;
+        cal.b12 = '0;
+        cal.e01 = UV_W'(offset[0]);
+        cal.e02 = UV_W'(offset[1]);
+        cal.e12 = UV_W'(offset[2]);
+        cal.guard = MARGIN_W'(guard);
+        cal.conf_lo = MARGIN_W'(draw_level(margin));
+        cal.conf_hi = MARGIN_W'(draw_level(margin));
+        set_disc(t, cal);
+
+        // Count the edges reached, NONE aside
+        if (negative[0] != negative[1] && negative[1] != negative[2]) begin
+          none_cases++;
+          continue;
+        end
+        level = guard + DISC_ROUNDING_ALLOWANCE;
+        if (margin >= guard && margin < level) guard_band++;
+        if (margin == level) guard_edge++;
+        if (level > LEVEL_MAX && margin >= DISC_ROUNDING_ALLOWANCE) guard_wide++;
+        if (margin >= level && (margin == longint'(cal.conf_lo) || margin == longint'(cal.conf_hi)))
+          conf_edge++;
+      end
+      drain();
+    end
+    $display("integ: %0d level cases, %0d in the guard band, %0d on its edge, %0d past 21 bits,",
+             CASES, guard_band, guard_edge, guard_wide);
+    $display("integ: %0d on a confidence level, %0d NONE", conf_edge, none_cases);
+    require("margin in the guard band", guard_band);
+    require("margin on the guard level", guard_edge);
+    require("guard level past 21 bits", guard_wide);
+    require("margin on a confidence level", conf_edge);
+    require("NONE", none_cases);
+    end_test();
+  endtask
+
   task automatic test_coverage();
     begin_test("coverage");
     for (int s = 0; s < 4; s++) require($sformatf("state %0d", s), cover_state[s]);
@@ -1679,6 +1785,7 @@ module tb_integ;
     test_random();
     test_reset_traffic();
     test_rounding();
+    test_guard_levels();
     test_coverage();
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
