@@ -164,7 +164,12 @@ back their weight, and registers the 40-bit sum for the compare in stage 12.
 The margin tests need no magnitude either. A negative distance is inverted to
 ``|s| - 1``, each level is negated once for the three boundaries, and each of
 the nine tests is the carry out of one two-operand sum with the distance's
-sign as carry in. A level of 0 is met by its zero test.
+sign as carry in. The levels are negated in 22 bits, one more than a margin,
+because the guard level ``guard + 6`` exceeds 21 bits for the largest guards.
+Its negation is formed as ``~guard - 5`` in one adder, and it is never 0. A
+confidence level of 0 is met by its zero test instead. A result that fails
+the guard test gets GUARD and confidence 0 before the confidence levels are
+tried, and a NONE result, whose margin is 0, always fails it.
 
 The discriminator keeps a registered copy of its product calibration (the
 Booth digits of the coefficients and the three boundary offsets), one cycle
@@ -995,7 +1000,10 @@ the lane, 833 cells of the ``eqr_discriminator`` level. They buffer the
 constant outputs, 728 bits of the seven absent tones and 102 bits of the error
 increments that the discriminator never raises, and only the latter remain in
 the eight-tone build. The run reported 29,571 cells, so the budget is still
-missed.
+missed. The runs below do not include the guard level of 22 bits (see `Number
+formats and multipliers`_), which has not been synthesized. It replaces the
+21-bit negation and zero test of the guard with one 22-bit constant adder, and
+each of the three guard tests gains one AND gate on its carry out.
 
 Each change was measured with the same run under its own variant name:
 
@@ -1565,17 +1573,14 @@ With the proposal, the reference model computes s from x and y in both of its
 paths, with p and q as written. Its double-precision path keeps x and y
 unrounded, so the fixed-point distance differs from it by at most
 ``(|p| + |q|) / 2^15 + 0.5``, with p and q as the register integers. This is
-at most 2.5 LSB. The state of the design equals the model's on every result
-whose model margin is at least ``guard`` when ``guard`` exceeds this bound for
-every boundary of the tone. A guard of 3 or more covers any coefficients,
-and tests of the proposal must keep their guards in that range.
+at most 2.5 LSB, below the rounding allowance of 6, so the GUARD rule of the
+Discrimination section of the interface specification holds for every guard
+with the proposal as well. An allowance of 3 would be enough for it.
 
-The present arithmetic needs a minimum guard as well. Its chained roundings of
-u, v and s give at most
-``(|a| + |b|) / 2^15 * ((|rot_re| + |rot_im|) / 2^15 + 0.5) + 0.5``, up to
-5.5 LSB, so a guard of 6 or more covers any calibration. The Discrimination
-section of the interface specification states no minimum guard today, so its
-rule can fail for a smaller guard on a result next to a boundary.
+In the present arithmetic the chained roundings of u, v and s move s by at
+most ``(|a| + |b|) / 2^15 * ((|rot_re| + |rot_im|) / 2^15 + 0.5) + 0.5``,
+which is up to 5.5 LSB. The allowance of 6 covers this for any calibration,
+so no minimum guard is needed, and a guard of 0 (the reset value) is safe.
 
 Stages
 ^^^^^^
@@ -1652,7 +1657,7 @@ quarter of that of Q2.14.
    * - Distance from the model
      - ``(|p| + |q|) / 2^15 + 0.5``, up to 2.5 LSB
      - ``(|p| + |q|) / 2^13 + 0.5``, up to 2.5 LSB
-   * - Smallest guard for any coefficients
+   * - Smallest rounding allowance for any coefficients
      - 3
      - 3
    * - Estimated cells per tone
