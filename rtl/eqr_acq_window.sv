@@ -100,6 +100,7 @@ module eqr_acq_window
   logic                           arm_left_now_b;
   logic                           arm_collide_b;
   logic                           arm_jump_b;
+  logic                           arm_discard_b;
   logic                           arm_null_timebase_b;
   logic                           arm_null_aborted_b;
   logic                           arm_null_collision_b;
@@ -275,7 +276,8 @@ module eqr_acq_window
   end
 
   // Resolve collision, abort and timebase. A colliding window is queued as not yet null, so that
-  // it keeps its entry up to its first sample like a window that opens.
+  // it keeps its entry up to its first sample like a window that opens. A discard or a jump makes it
+  // null at once instead, so that it leaves with the windows that the same discard or jump retires.
   // A collision wins over a flush or a jump seen in this stage, because the window counts as judged
   // at its MEASURE two cycles earlier. A jump in or before the MEASURE cycle has cleared the stored
   // end by now, so it never meets a collision here.
@@ -284,19 +286,19 @@ module eqr_acq_window
   assign arm_collide_b = judge_valid_q
       && ({arm_entry_b.first_cycle, arm_entry_b.first_lane} <= judge_last_q);
   assign arm_jump_b = arm_timebase_b || tb_jump_s1_i;
+  assign arm_discard_b = arm_abort_b || (seq_acq_flush_i && !(arm_entry_b.left || arm_left_now_b));
   assign arm_null_collision_b = arm_collide_b;
   assign arm_null_timebase_b = !arm_collide_b && arm_jump_b;
-  assign arm_null_aborted_b = !arm_collide_b && !arm_jump_b
-      && (arm_abort_b || (seq_acq_flush_i && !(arm_entry_b.left || arm_left_now_b)));
+  assign arm_null_aborted_b = !arm_collide_b && !arm_jump_b && arm_discard_b;
   assign arm_real_b = arm_valid_b
       && !(arm_null_timebase_b || arm_null_aborted_b || arm_null_collision_b);
   assign arm_kept_b = arm_valid_b && !arm_collide_b && !arm_jump_b && !arm_abort_b;
 
-  // Let a colliding window met by a jump leave at once, as in the queue
+  // Let a colliding window met by a discard or a jump leave at once, as in the queue
   always_comb begin
     arm_resolved_b = arm_entry_b;
     arm_resolved_b.left = arm_entry_b.left || arm_left_now_b;
-    arm_resolved_b.is_null = arm_jump_b || arm_null_aborted_b;
+    arm_resolved_b.is_null = arm_jump_b || arm_discard_b;
     arm_resolved_b.cause = '{
         timebase: arm_null_timebase_b,
         aborted: arm_null_aborted_b,
@@ -505,15 +507,14 @@ module eqr_acq_window
           queue_q[slot].left <= queue_q[slot].left || queue_left_now[slot];
 
           // The window that opens this cycle has left, whatever else happens. A colliding window
-          // keeps its cause, and a jump only lets it leave at once.
+          // keeps its cause, and a discard or a jump only lets it leave at once.
           if (!queue_q[slot].is_null && !(open_new && PTR_W'(unsigned'(slot)) == opener_slot)) begin
             if (tb_jump_s1_i) begin
               queue_q[slot].is_null <= 1'b1;
               queue_q[slot].cause   <= queue_q[slot].cause.collision ? CAUSE_COLLISION : CAUSE_TIMEBASE;
-            end else if (seq_acq_flush_i && !queue_q[slot].cause.collision
-                && !(queue_q[slot].left || queue_left_now[slot])) begin
+            end else if (seq_acq_flush_i && !(queue_q[slot].left || queue_left_now[slot])) begin
               queue_q[slot].is_null <= 1'b1;
-              queue_q[slot].cause   <= CAUSE_ABORTED;
+              queue_q[slot].cause   <= queue_q[slot].cause.collision ? CAUSE_COLLISION : CAUSE_ABORTED;
             end
           end
         end
