@@ -192,11 +192,12 @@ Null windows never enter the datapath. The front retires them from its window
 queue as events carrying the tag and the cause, at most one per cycle, in arm
 order. A null window behind a real window retires only after that window has
 opened. A COLLISION window holds its entry like a window that opens and retires
-in the cycle after its first sample was on the ADC port. Two windows can start
-in one ADC cycle, so when the one behind a COLLISION window is due in that
-cycle, it opens as the COLLISION window retires, and both leave the queue
-together. A COLLISION window behind a head that opens in its own first ADC
-cycle retires with it in the same way. There is still at most one null event
+in the cycle after its first sample was on the ADC port, unless a jump comes or
+an abort or a stop discards its trigger before then. Two windows can start in
+one ADC cycle, so when the one behind a COLLISION window is due in that cycle,
+it opens as the COLLISION window retires, and both leave the queue together. A
+COLLISION window behind a head that opens in its own first ADC cycle retires
+with it in the same way. There is still at most one null event
 per cycle, so two null windows in one ADC cycle leave one per cycle. The events go to the sequencer's result
 slots and to the record builder. The record builder restores the specification's order from the shot
 order of MEASURE, which the sequencer passes to it when it arms a window, so a
@@ -208,8 +209,9 @@ the last sample of the newest armed window that is not null. A COLLISION
 judgement made then also stands when an abort, a stop or a jump reaches the
 window queue in the same cycle. A jump in the cycle of the MEASURE or earlier clears
 that last sample, so such a window is never judged COLLISION. A COLLISION
-window that meets a jump is queued as null and leaves as soon as it is at the
-head.
+window that meets a jump, or whose trigger an abort or a stop discards, is made
+null with its cause kept, in the queue or in the second arm stage, and leaves
+with the discarded windows as soon as it is at the head.
 
 An abort or a stop that takes effect in the cycle of a MEASURE reaches the
 window queue while the new window is in its first arm stage, and the flush
