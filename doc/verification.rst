@@ -475,12 +475,14 @@ as of commit ``8084bc3``). The target writes that form from the history into
 ``build/formal/window_equiv_src/`` as module ``eqr_acq_window_old``, so the
 tree never holds the two forms side by side, and it fails when the history
 cannot be read. Before the rename it applies ``formal/window_equiv_old.patch``
-to that form, and it fails when the patch does not apply. The patch carries two
-later changes of behaviour into the old form: a COLLISION judged in the second
-arm stage wins over a flush or a jump seen there, and a window armed in the
+to that form, and it fails when the patch does not apply. The patch carries
+three later changes of behaviour into the old form. A COLLISION judged in the
+second arm stage wins over a flush or a jump seen there. A window armed in the
 cycle in which its discard takes effect is judged against the last sample from
-before the flush restore. The old form keeps its own flush restore, which is
-what the proof compares. The miter ``eqr_acq_window_equiv`` drives both forms from the
+before the flush restore. A COLLISION window whose trigger is discarded becomes
+null with the discarded windows instead of keeping its entry up to its first
+sample. The old form keeps its own flush restore, which is what the proof
+compares. The miter ``eqr_acq_window_equiv`` drives both forms from the
 same inputs, which are free apart from reset in the first cycle, and asserts in
 every cycle that every output is equal. It runs at NUM_TONES 2, MAX_WINDOW 64
 and NUM_PEERS 1 with a limit of 600 s per task, and it is not part of ``make
@@ -496,7 +498,7 @@ formal``.
    * - ``prove``
      - every output equal, and the helper ties below
      - smtbmc yices, 1-induction
-     - unbounded, passes in about 2 minutes of solver time
+     - unbounded, passes in about 50 s
    * - ``cover``
      - a full queue, a flush that keeps a window with the queue full and a
        window open, a flush that keeps a window with the head off slot 0 and
