@@ -32,6 +32,7 @@ module eqr_acq_front_sva
     input logic            win_valid,
     input logic            win_ready,
     input logic            push,
+    input logic            flush,
     input logic            arm_valid_a,
     input logic            arm_valid_b,
     input logic            arm_real_b,
@@ -40,6 +41,7 @@ module eqr_acq_front_sva
     input logic            head_valid,
     input logic            head_null,
     input logic            head_collision,
+    input logic            head_left,
     input logic            head_due,
     input logic [TS_W-1:0] head_first_cycle,
     input logic            open_q,
@@ -83,6 +85,7 @@ module eqr_acq_front_sva
   logic [7:0] pushed_q;
   logic [7:0] left_q;
   logic [2:0] outstanding;
+  logic [2:0] armed_since_flush_q;
   logic       adc_valid_s2;
   logic       adc_valid_s3;
   logic       adc_valid_s4;
@@ -140,6 +143,19 @@ module eqr_acq_front_sva
   end
 
   assign outstanding = queue_count + 3'(arm_valid_a) + 3'(arm_valid_b);
+
+  // Count windows armed after the last flush
+  // A window armed in the flush cycle is discarded with the rest, so it is not counted. The count
+  // stops at the queue depth, because every window still queued is then newer than the flush.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_since_flush_q <= '0;
+    end else if (flush) begin
+      armed_since_flush_q <= '0;
+    end else if (push && armed_since_flush_q != DEPTH) begin
+      armed_since_flush_q <= armed_since_flush_q + 3'd1;
+    end
+  end
 
   // Delay the sample valid to stage 4
   always_ff @(posedge clk or negedge rst_n) begin
@@ -257,6 +273,11 @@ module eqr_acq_front_sva
   due_collision_leaves :
   assert property (@(posedge clk) disable iff (!checking_q)
     (head_due && head_collision) |-> (retire && !(open_new && !open_second)));
+
+  // A COLLISION window whose trigger a flush discarded is null by the time it reaches the head
+  discarded_collision_is_null :
+  assert property (@(posedge clk) disable iff (!checking_q)
+    (head_valid && !head_null && head_collision && !head_left) |-> outstanding <= armed_since_flush_q);
 
   null_head_retires :
   assert property (@(posedge clk) disable iff (!checking_q) (head_valid && head_null) |-> retire);
@@ -510,6 +531,7 @@ bind eqr_acq_front eqr_acq_front_sva u_acq_front_sva (
     .win_valid         (seq_acq_win_valid_i),
     .win_ready         (acq_seq_win_ready_o),
     .push              (u_window.push),
+    .flush             (seq_acq_flush_i),
     .arm_valid_a       (u_window.arm_valid_a),
     .arm_valid_b       (u_window.arm_valid_b),
     .arm_real_b        (u_window.arm_real_b),
@@ -518,6 +540,7 @@ bind eqr_acq_front eqr_acq_front_sva u_acq_front_sva (
     .head_valid        (u_window.head_valid),
     .head_null         (u_window.head.is_null),
     .head_collision    (u_window.head.cause.collision),
+    .head_left         (u_window.head.left),
     .head_due          (u_window.head_due),
     .head_first_cycle  (u_window.head.first_cycle),
     .open_q            (u_window.open_q),
