@@ -463,6 +463,10 @@ def run(args):
     # Run the rows against another test than their own
     if args.test:
         selected = [dict(row, test=args.test) for row in selected]
+    # Fail a run that selects nothing, so that a wrong table or filter never passes
+    if not selected:
+        print("mutants: no rows selected, pass --all or --ids for rows outside CI")
+        return 1
     jobs_root = os.path.join(ROOT, "build", "mutants", "jobs")
     snapshot(jobs_root)
     print(f"mutants: running {len(selected)} mutants, {args.jobs} at a time")
