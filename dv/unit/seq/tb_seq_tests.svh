@@ -745,6 +745,173 @@ task automatic test_policies();
   policy_case("REPEAT_THEN_ABORT with limit 0 aborts at once", 3, 0, 0, answers);
 endtask
 
+// Joined BRANCH policy for every completion delay, on a tone or on peer 0
+function automatic shot_answer_t pass_answer(int delay, int state, int flags);
+  shot_answer_t answer;
+  answer.delay = delay;
+  answer.state = state;
+  answer.flags = flags;
+  return answer;
+endfunction
+
+task automatic joined_policy_case(string name, bit peer_mode, int policy, int limit,
+                                  int counter_index, shot_answer_t answers[$]);
+  longint pulse;
+  longint pass_start;
+  longint start;
+  longint done;
+  longint rtime;
+  longint frame_ts[$];
+  peer_frame_t frame_plan[$];
+  int counter;
+  int passes;
+  outcome_e outcome;
+  begin_test(name);
+  program_words[0] = seq_enc_setref(BASE_NOW, 0);
+  program_words[1] = seq_enc_measure(BASE_TREF, 1, 0, 0, 0, 0, 1, 32, 4);
+  program_words[2] = seq_enc_waituntil(8);
+  if (peer_mode) program_words[3] = seq_enc_wait_peer(0, 3, 0, 20, 60);
+  else program_words[3] = seq_enc_wait_tones(0, 1, 20, 60);
+  program_words[4]  = seq_enc_branch(1, 1, 0, 0, limit, counter_index, policy, 14, 10, 8);
+  program_words[5]  = seq_enc_trig(BASE_RTIME, 4, 5, 0, 3);
+  program_words[6]  = seq_enc_jump(0);
+  program_words[8]  = seq_enc_trig(BASE_RTIME, 5, 8, 0, 3);
+  program_words[9]  = seq_enc_jump(0);
+  program_words[10] = seq_enc_trig(BASE_RTIME, 6, 10, 0, 3);
+  program_words[11] = seq_enc_waituntil(60);
+  program_words[12] = seq_enc_halt();
+  program_words[14] = seq_enc_trig(BASE_RTIME, 7, 14, 0, 3);
+  program_words[15] = seq_enc_jump(0);
+  program_words[20] = seq_enc_irq(8'h21);
+  program_words[21] = seq_enc_halt();
+  load_program();
+  start_program(0, pulse);
+
+  // Plan every pass from the execution timing and the BRANCH rules. Each pass starts with the
+  // SETREF, and its WAIT starts 9 cycles later, after the WAITUNTIL.
+  pass_start = pulse + 2;
+  counter = 0;
+  passes = 0;
+  outcome = OUT_FALL;
+  foreach (answers[i]) begin
+    if (outcome == OUT_DEFAULT || outcome == OUT_ABORT) break;
+    start = pass_start + 9;
+    done  = start + answers[i].delay;
+    rtime = rtime_ref(start, done);
+    expect_trig(pass_start + 4, 1, 0, 0);
+    if (peer_mode) begin
+      frame_ts.push_back(done);
+      frame_plan.push_back(make_frame(0, answers[i].state, is_flagged(answers[i].flags), 0, 0,
+                                      done - 2));
+    end else begin
+      plan_result(done, 0, i, answers[i].state, answers[i].flags);
+    end
+    outcome = branch_ref(answers[i].state == 1, answers[i].state == 2, is_flagged(
+                         answers[i].flags), 1, 1, 0, 0, limit, policy, counter);
+    case (outcome)
+      OUT_FALL:    expect_trig(rtime + 3, 4, 5, 0);
+      OUT_TAKEN:   expect_trig(rtime + 3, 5, 8, 0);
+      OUT_DEFAULT: expect_trig(rtime + 3, 6, 10, 0);
+      OUT_REPEAT:  expect_trig(rtime + 3, 7, 14, 0);
+      default: ;
+    endcase
+    pass_start = successor_cycle(start, done, outcome != OUT_FALL) + 3;
+    passes++;
+  end
+  check(passes == answers.size() && (outcome == OUT_DEFAULT || outcome == OUT_ABORT),
+        "bench script does not end on its last pass");
+
+  // Push each peer frame in the cycle it completes the WAIT
+  while (longint'(ts) < pass_start) begin
+    step();
+    foreach (frame_ts[i]) begin
+      if (frame_ts[i] == longint'(ts)) push_frame(0, frame_plan[i]);
+    end
+  end
+
+  // Check the end of the program and the passes made
+  if (outcome == OUT_ABORT) expect_abort(ABORT_FLAGGED, 4, 0, 0);
+  else expect_halt(200);
+  check(armed_log.size() == passes, $sformatf(
+        "%0d passes, expected %0d", armed_log.size(), passes));
+  if (peer_mode) begin
+    check(pop_count[0] == passes, $sformatf("%0d peer pops, expected %0d", pop_count[0], passes));
+  end
+  check(irq_soft_count == 0, "a WAIT timed out");
+  end_test();
+endtask
+
+task automatic test_joined_policies();
+  string policy_name[4] = '{"DEFAULT", "ABORT", "REPEAT_THEN_DEFAULT", "REPEAT_THEN_ABORT"};
+  shot_answer_t answers[$];
+  int policy;
+  int limit;
+  int counter;
+  outcome_e outcome;
+  int rounds;
+
+  // Repeat on the first pass and abort on the second, both results one cycle after the start
+  answers = '{pass_answer(1, 1, FLAG_OUTLIER), pass_answer(1, 1, FLAG_OUTLIER)};
+  joined_policy_case("REPEAT_THEN_ABORT limit 1, results at WAIT start + 1", 0, 3, 1, 2, answers);
+
+  // Flagged results at one delay through each policy and its limit
+  for (int delay = 0; delay <= 5; delay++) begin
+    for (int p = 0; p < 4; p++) begin
+      answers.delete();
+      repeat ((p >= 2) ? 3 : 1) answers.push_back(pass_answer(delay, 1, FLAG_OUTLIER));
+      joined_policy_case($sformatf("%s limit 2, flagged results at WAIT start + %0d",
+                                   policy_name[p], delay), 0, p, 2, p, answers);
+    end
+  end
+
+  // Clean result between flagged ones, the last at the limit
+  answers = '{
+      pass_answer(2, 0, FLAG_GAP),
+      pass_answer(1, 1, 0),
+      pass_answer(1, 2, FLAG_GUARD),
+      pass_answer(3, 1, FLAG_LOST),
+      pass_answer(1, 0, FLAG_OVERRANGE)
+  };
+  joined_policy_case("REPEAT_THEN_DEFAULT re-armed, limit reached at WAIT start + 1", 0, 2, 2, 1,
+                     answers);
+
+  // Random delays, states and flags, to the end of the policy
+  for (int round = 0; round < 6; round++) begin
+    policy = rand_range(2, 3);
+    limit = rand_range(0, 3);
+    counter = 0;
+    rounds = 0;
+    answers.delete();
+    do begin
+      shot_answer_t answer;
+      answer.delay = rand_range(0, 6);
+      answer.state = rand_range(0, 2);
+      answer.flags = (rounds < 10 && rand_range(0, 3) == 0) ? 0 : 1 << rand_range(0, 9);
+      answers.push_back(answer);
+      outcome = branch_ref(answer.state == 1, answer.state == 2, is_flagged(answer.flags), 1, 1,
+                           0, 0, limit, policy, counter);
+      rounds++;
+    end while (outcome != OUT_DEFAULT && outcome != OUT_ABORT);
+    joined_policy_case($sformatf("%s limit %0d, random delays, round %0d", policy_name[policy],
+                                 limit, round), 0, policy, limit, round % NUM_COUNTERS, answers);
+  end
+
+  // Peer frames at each delay
+  if (NUM_PEERS > 0) begin
+    answers = '{pass_answer(1, 1, FLAG_LINK_CRC), pass_answer(1, 1, FLAG_LINK_CRC)};
+    joined_policy_case("peer WAIT, REPEAT_THEN_ABORT limit 1, frames at WAIT start + 1", 1, 3, 1,
+                       0, answers);
+    for (int delay = 0; delay <= 5; delay++) begin
+      for (int p = 2; p < 4; p++) begin
+        answers.delete();
+        repeat (3) answers.push_back(pass_answer(delay, 0, FLAG_LINK_CRC));
+        joined_policy_case($sformatf("peer WAIT, %s limit 2, flagged frames at WAIT start + %0d",
+                                     policy_name[p], delay), 1, p, 2, 3, answers);
+      end
+    end
+  end
+endtask
+
 // Host stop
 task automatic test_stop();
   longint pulse;
@@ -1592,6 +1759,7 @@ task automatic run_suite();
   test_slot_reuse();
   test_slots_in_flight();
   test_policies();
+  test_joined_policies();
   test_stop();
   test_timebase();
   test_timebase_pc();
