@@ -257,8 +257,13 @@ the instruction register. Sequential instructions issue one per cycle, and a
 taken transfer costs one idle cycle. While a WAIT stalls, the engine fetches
 the BRANCH after it and that BRANCH's three possible successors into a buffer,
 so that the branch resolves in the cycle the WAIT completes and the successor
-executes in the next cycle. Results reach the WAIT check through a bypass in
-the cycle they leave the discriminator.
+executes in the next cycle. The address of the policy successor depends on the
+repeat counter. It is taken into the buffer in the WAIT's second cycle, with
+the fall-through word, because a BRANCH joined in that cycle writes its counter
+at the end of it. Nothing else writes the counters while the WAIT is in the
+execute stage, so the successor follows the counter that the BRANCH resolved
+with, whichever cycle the WAIT completes in. Results reach the WAIT check
+through a bypass in the cycle they leave the discriminator.
 
 The trigger queue keeps 16 entries sorted by time. A new trigger is compared
 with every entry in one cycle and inserted at its place, and the head is moved

@@ -33,7 +33,8 @@ Tests
    * - ``make seq-test``
      - Sequencer against the test's own program encoder and reference timing:
        WAIT and BRANCH timing for every completion delay, RTIME, the timeout
-       path, result slots, policies, the trigger queue and aborts
+       path, result slots, policies and repeat limits at every completion
+       delay on a tone and on a peer, the trigger queue and aborts
    * - ``make tb-test``
      - Top-level scenarios on fixed seeds, from random initial state, with the
        bound checkers' assertions on. The stimulus and the initial state share

@@ -150,12 +150,16 @@ module eqr_seq_fetch
       if (wait_fetch_load_branch_i) begin
         prefetch_branch_q <= ram_rdata;
       end
+
+      // Take the policy exit's address with the fall-through word, a cycle before it is read.
+      // A BRANCH joined to a WAIT that completes in its second cycle writes its repeat counter at
+      // this edge, and the exit must follow the counter that the BRANCH resolved with.
       if (wait_fetch_load_fall_i) begin
-        prefetch_fall_q <= ram_rdata;
+        prefetch_fall_q      <= ram_rdata;
+        prefetch_policy_pc_q <= wait_fetch_policy_pc_i;
       end
       if (wait_fetch_load_taken_i) begin
-        prefetch_taken_q     <= ram_rdata;
-        prefetch_policy_pc_q <= wait_fetch_policy_pc_i;
+        prefetch_taken_q <= ram_rdata;
       end
       if (wait_fetch_load_policy_i) begin
         prefetch_policy_q <= ram_rdata;

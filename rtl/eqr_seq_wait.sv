@@ -280,7 +280,7 @@ module eqr_seq_wait
         end else if (wait_elapsed == TOFF_W'(2)) begin
           load_prefetch_taken = 1'b1;
           read_en             = 1'b1;
-          read_addr           = policy_pc;
+          read_addr           = fetch_wait_policy_pc_i;
         end else if (wait_elapsed == TOFF_W'(3)) begin
           load_prefetch_policy = 1'b1;
         end

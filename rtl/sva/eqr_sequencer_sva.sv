@@ -34,6 +34,8 @@ module eqr_sequencer_sva
     input logic                         wait_abort,
     input abort_e                       wait_cause,
     input logic                         wait_set_done,
+    input logic        [      PC_W-1:0] wait_target,
+    input logic        [      PC_W-1:0] buffer_pc,
     input logic                         ir_ram,
     input logic                         seq_host_irq_abort_o,
     input logic                         seq_host_irq_halt_o,
@@ -295,6 +297,21 @@ module eqr_sequencer_sva
   cover property (@(posedge clk) disable iff (!rst_n)
     wait_complete && !branch_word_q ##1 checks_on_q && ir_valid && (ir[63:59] == OPCODE_BRANCH));
 
+  // Joined BRANCH successor at the target it resolved
+  logic [PC_W-1:0] resolved_target_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resolved_target_q <= '0;
+    end else if (wait_set_done) begin
+      resolved_target_q <= wait_target;
+    end
+  end
+
+  joined_successor_at_resolved_target :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    buffer_load |-> buffer_pc == (wait_done_q ? resolved_target_q : wait_target));
+
   localparam int SLOT_W = $clog2(SLOTS);
 
   // Result slots against a reference model
@@ -413,6 +430,8 @@ bind eqr_sequencer eqr_sequencer_sva u_sequencer_sva (
     .wait_abort(wait_exec_abort),
     .wait_cause(wait_exec_cause),
     .wait_set_done(u_wait.set_done),
+    .wait_target(u_wait.follow_target),
+    .buffer_pc(wait_fetch_buffer_pc),
     .ir_ram(exec_fetch_ir_ram),
     .seq_host_irq_abort_o(seq_host_irq_abort_o),
     .seq_host_irq_halt_o(seq_host_irq_halt_o),
