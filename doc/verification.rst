@@ -406,13 +406,16 @@ times out or stays undecided is a failure.
    * - ``seq_wait``
      - a WAIT never waits past its timeout, a result at the timeout wins, the
        timeout path executes t + 2 cycles after the WAIT started, RTIME is no
-       earlier than 4 cycles after the start, and a timeout clears the bits and
-       sets the flag. SVA counterparts in ``eqr_sequencer_sva``:
-       ``wait_within_timeout``, ``result_wins_over_timeout``,
-       ``complete_only_when_ready``, ``timeout_path_at_t_plus_2``,
-       ``rtime_at_completion``, ``timeout_sets_flag_and_rtime``, the
-       invariants ``helper_wait_count``, ``helper_instance``,
-       ``helper_timeout_fetch`` and ``helper_completed``, and for the
+       earlier than 4 cycles after the start, a timeout clears the bits and
+       sets the flag, and the successor of a joined BRANCH has the target
+       that the BRANCH resolved at the WAIT's completion. SVA counterparts in
+       ``eqr_sequencer_sva``: ``wait_within_timeout``,
+       ``result_wins_over_timeout``, ``complete_only_when_ready``,
+       ``timeout_path_at_t_plus_2``, ``rtime_at_completion``,
+       ``timeout_sets_flag_and_rtime``, ``joined_successor_at_resolved_target``,
+       the invariants ``helper_wait_count``, ``helper_instance``,
+       ``helper_timeout_fetch``, ``helper_completed``,
+       ``helper_policy_address`` and ``helper_resolved_target``, and for the
        assumption on host access ``no_program_access_while_running``
      - smtbmc yices, k-induction
      - unbounded, passes

@@ -203,6 +203,17 @@ module eqr_sequencer_formal
     end
   end
 
+  // Follow the target of a joined BRANCH resolved before its successor is due
+  logic [PC_W-1:0] resolved_target_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resolved_target_q <= '0;
+    end else if (u_seq.u_wait.set_done) begin
+      resolved_target_q <= u_seq.u_wait.follow_target;
+    end
+  end
+
   // Check WAIT progress
   always_comb begin
     if (rst_n) begin
@@ -219,6 +230,9 @@ module eqr_sequencer_formal
       timeout_clears_bits_sets_flag :
       assert (!flag_check_q || ((u_seq.state_exec_bits == '0) && (u_seq.state_exec_leak == '0)
           && u_seq.state_exec_flagacc));
+      joined_successor_at_resolved_target :
+      assert (!u_seq.exec_fetch_ir_buffer || (u_seq.wait_fetch_buffer_pc
+          == (u_seq.u_wait.wait_done_q ? resolved_target_q : u_seq.u_wait.follow_target)));
     end
   end
 
@@ -234,6 +248,13 @@ module eqr_sequencer_formal
           && (u_seq.fetch_core_pc == target_q)));
       helper_completed :
       assert (!(in_wait && instance_q && !pending_q) || u_seq.u_wait.wait_done_q);
+      helper_policy_address :
+      assert (!(in_wait && pending_q && (age_q >= (TOFF_W + 1)'(2))
+          && u_seq.u_wait.follow_is_branch)
+          || (u_seq.u_fetch.prefetch_policy_pc_q == u_seq.u_wait.policy_pc));
+      helper_resolved_target :
+      assert (!(in_wait && u_seq.u_wait.wait_done_q && (u_seq.u_wait.wait_elapsed >= TOFF_W'(2)))
+          || (u_seq.u_wait.buffer_pc == resolved_target_q));
     end
   end
 

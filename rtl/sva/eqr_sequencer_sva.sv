@@ -36,6 +36,9 @@ module eqr_sequencer_sva
     input logic                         wait_set_done,
     input logic        [      PC_W-1:0] wait_target,
     input logic        [      PC_W-1:0] buffer_pc,
+    input logic                         follow_is_branch,
+    input logic        [      PC_W-1:0] policy_pc,
+    input logic        [      PC_W-1:0] held_policy_pc,
     input logic                         ir_ram,
     input logic                         seq_host_irq_abort_o,
     input logic                         seq_host_irq_halt_o,
@@ -312,6 +315,15 @@ module eqr_sequencer_sva
   assert property (@(posedge clk) disable iff (!checks_on_q)
     buffer_load |-> buffer_pc == (wait_done_q ? resolved_target_q : wait_target));
 
+  helper_policy_address :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    in_wait && pending_q && (age_q >= (TOFF_W + 1)'(2)) && follow_is_branch
+      |-> held_policy_pc == policy_pc);
+
+  helper_resolved_target :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    in_wait && wait_done_q && (wait_elapsed >= TOFF_W'(2)) |-> buffer_pc == resolved_target_q);
+
   localparam int SLOT_W = $clog2(SLOTS);
 
   // Result slots against a reference model
@@ -432,6 +444,9 @@ bind eqr_sequencer eqr_sequencer_sva u_sequencer_sva (
     .wait_set_done(u_wait.set_done),
     .wait_target(u_wait.follow_target),
     .buffer_pc(wait_fetch_buffer_pc),
+    .follow_is_branch(u_wait.follow_is_branch),
+    .policy_pc(u_wait.policy_pc),
+    .held_policy_pc(u_fetch.prefetch_policy_pc_q),
     .ir_ram(exec_fetch_ir_ram),
     .seq_host_irq_abort_o(seq_host_irq_abort_o),
     .seq_host_irq_halt_o(seq_host_irq_halt_o),
