@@ -817,6 +817,66 @@ changed for these findings.
      - Add these to the Discrimination section with the arithmetic.
      - none yet (not implemented)
 
+Review of the guard rule
+------------------------
+
+The Discrimination section was changed so that GUARD covers the rounding of
+the integer chain for every value of the GUARD register. A reviewer who read
+only the requirements and the changed section worked the error bound term by
+term (extreme rotation and normals, halves rounded up, negative values,
+clipping of z, u and v), the region rows with s exactly 0 and NONE, margins of
+``guard + 5``, ``guard + 6`` and ``guard + 7``, the largest guard, and
+confidence levels below the allowance. The bound held at 5.5 (about 4.33 by a
+Euclidean bound) and the region rows agreed. One high and two medium faults
+were found in what the text let a verifier check, and one low fault in its
+wording.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The compare depended on the design's own GUARD flag, because the
+       double-precision model cannot predict a flag set from the integer
+       margin. A design that sets GUARD on every full result passes. With
+       guard 0 and model s01 = s02 = -1000, a result with GUARD and
+       confidence 0 is never compared.
+     - high
+     - The state, confidence code and flags of a full result are those of
+       the integer chain, bit for bit, and the model computes that chain as
+       well. The state is compared with the exact computation on every full
+       result without GUARD in the model's own chain.
+     - ``model-test``, ``tb:guard_edge``, ``tb:accuracy_low``,
+       ``tb:accuracy_mid``, ``tb:accuracy_high``
+   * - G2
+     - SATURATED and OUTLIER had no compare rule. With shift 2 and
+       S.re = 524,285 the exact value clips and the rounded one does not.
+       With shift 3, S = (8003, 0), identity rotation and radius2 = 1,000,000
+       the design has u * u = radius2 and no OUTLIER, where the exact value
+       sets it.
+     - medium
+     - Both flags are taken from the integer chain, bit for bit, as G1.
+     - ``model-test``
+   * - G3
+     - The rule "every result without GUARD" covered early results, which
+       never carry GUARD and whose state comes from the threshold compare on
+       a partial sum.
+     - medium
+     - The rule names full results. An early result's state is the one its
+       threshold compare decided, as the Early decision section says.
+     - ``tb:early_latency``, ``tb:early_first_cycle``
+   * - G4
+     - The derivation of the allowance was one sentence of facts strung
+       after a colon.
+     - low
+     - One sentence gives the allowance and its reason.
+     - none needed
+
 Findings from directed tests and probes
 ---------------------------------------
 
@@ -887,3 +947,60 @@ not review findings, and each names the change and the run that covers it.
      - low
      - The window queue keeps its nonzero count in a register of its own.
      - ``make window-equiv``, ``tb:swap_mid_shot``, not laid out since
+   * - T7
+     - A WAIT that completed one cycle after its start sent its joined
+       REPEAT_THEN_ABORT or REPEAT_THEN_DEFAULT BRANCH to a successor chosen
+       from the counter that the BRANCH had already written. With RADIUS2 = 0
+       and a limit of 1, the first pass went to ``policy_target`` and the
+       program halted where two passes and an abort with cause FLAGGED were
+       due. The same held through a peer WAIT, and a counter at its limit
+       went to ``repeat_target``.
+     - high
+     - The policy exit's address is taken in the WAIT's second cycle, before
+       the counter is written, and the third cycle reads the program memory
+       from it.
+     - ``seq-test``, ``make formal`` (``seq_wait``),
+       ``tb:repeat_wait_one_cycle``, ``tb:repeat_peer_second_cycle``,
+       ``tb:repeat_default_at_limit``, ``tb:repeat_sweep_tone``,
+       ``tb:repeat_sweep_peer``
+   * - T8
+     - A window judged COLLISION at its MEASURE whose trigger an abort or a
+       host stop discarded stayed at the head of the window queue until its
+       own first sample, up to 2^20 cycles later. A window of the next
+       program could not open and left as a COLLISION null window, and
+       STATUS.busy read 1 all that time.
+     - high
+     - The flush makes such a window null with its COLLISION cause, and it
+       leaves with the discarded windows.
+     - ``tb:collision_discard_late``, ``tb:collision_discard_program``,
+       ``tb:collision_discard_stop``, ``tb:collision_discard_order``,
+       ``tb:window_flush_discard``, ``make window-equiv``
+   * - T9
+     - With GUARD below 6 a full result outside the guard band got a state
+       other than the exact computation's, with no flag. With GUARD 0,
+       identity rotation, a01 = b01 = 23170 and the centre at the rounded z,
+       the design gave state 1, confidence 1 and no GUARD, where the exact
+       s01 is -0.09.
+     - high
+     - GUARD is set below ``guard + 6``, the rounding allowance, and GUARD
+       gives confidence 0 (see `Review of the guard rule`_).
+     - ``tb:guard_edge``, ``integ-test``, ``model-test``
+   * - T10
+     - The reference model compared the state only where the model margin
+       was at least the guard plus a rounding tolerance of up to 5.5, so the
+       accuracy scenarios could not show a mismatch in that band.
+     - high
+     - The model compares the state on every full result without GUARD,
+       with no tolerance, and predicts GUARD and the confidence code bit for
+       bit.
+     - ``model-test``, ``tb:accuracy_low``, ``tb:accuracy_mid``,
+       ``tb:accuracy_high``, ``tb:fault_mix``
+   * - T11
+     - ``make pnr`` laid out only the link, stream, sequencer and host by
+       default, so a passing run never placed or timed the datapath units,
+       and ``make netlist-test`` checked only the units laid out.
+     - medium
+     - ``make pnr`` lays out every unit that ``eqr_top`` instantiates, at the
+       sizes of ``syn/units.mk``, and ``make netlist-test`` fails for any
+       unit without a netlist test.
+     - ``make netlist-test``
