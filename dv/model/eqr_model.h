@@ -141,7 +141,6 @@ struct disc_out {
   int64_t fixed_margin;
   int state;
   double margin;
-  int outlier, outlier_uncertain;
 };
 
 /* Per-tone lane of an open window */

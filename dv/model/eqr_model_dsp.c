@@ -193,7 +193,7 @@ void eqr_discriminate(const struct disc_cal *dc, int64_t s_re, int64_t s_im, str
   if ((uint64_t)(u * u + v * v) > dc->radius2) out->fixed_flags |= FLAG_OUTLIER;
   out->fixed_conf = (out->fixed_flags & FLAG_GUARD) ? 0 : confidence(out->fixed_margin, dc);
 
-  /* Double-precision path from the exact sum, clipped where the fixed-point path clips */
+  /* Double-precision state from the exact sum, clipped where the fixed-point path clips */
   double xd = clip(ldexp((double)s_re, -dc->shift), 18) - (double)dc->centre_i;
   double yd = clip(ldexp((double)s_im, -dc->shift), 18) - (double)dc->centre_q;
   double ud = clip(((double)dc->rot_re * xd - (double)dc->rot_im * yd) / 16384.0, 20);
@@ -202,13 +202,6 @@ void eqr_discriminate(const struct disc_cal *dc, int64_t s_re, int64_t s_im, str
   for (int m = 0; m < 3; m++)
     sd[m] = ((double)dc->a[m] * ud + (double)dc->b[m] * vd) / 32768.0 + (double)dc->e[m];
   out->state = region(sd[0], sd[1], sd[2], &out->margin);
-  double radius = ud * ud + vd * vd;
-  out->outlier = radius > (double)dc->radius2;
-
-  /* The radius test near its limit depends on the fixed-point rounding */
-  double u_err = (fabs((double)dc->rot_re) + fabs((double)dc->rot_im)) / 16384.0 * 0.5 + 0.5;
-  double r_tol = 2.0 * (fabs(ud) + fabs(vd)) * u_err + 2.0 * u_err * u_err + 1.0;
-  out->outlier_uncertain = fabs(radius - (double)dc->radius2) <= r_tol;
 }
 
 /* Early-decision compare on the exact sum, 1 or 0 when decided, -1 otherwise */

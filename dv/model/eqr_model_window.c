@@ -339,16 +339,14 @@ static void finish_result(int index, int tone, int cycle, int early_state) {
     int guarded = (out.fixed_flags & FLAG_GUARD) != 0;
     r->state = guarded ? out.fixed_state : out.state;
     r->conf = out.fixed_conf;
-    r->flags |= out.fixed_flags & (FLAG_SATURATED | FLAG_GUARD);
-    if (out.outlier) r->flags |= FLAG_OUTLIER;
-    if (out.outlier_uncertain) r->mask0 &= ~flag_field(FLAG_OUTLIER);
+    r->flags |= out.fixed_flags;
     r->state_checked = !guarded;
     r->slot_state = out.fixed_state;
-    r->slot_flags = (r->flags & ~(FLAG_GUARD | FLAG_OUTLIER | FLAG_SATURATED)) | out.fixed_flags;
+    r->slot_flags = r->flags;
 
     /* Count the states that the rounding allowance fails to cover */
     if (!guarded && out.fixed_state != out.state) eqr_m.model_disagreements++;
-    if (r->slot_state != r->state || out.outlier_uncertain) r->slot_uncertain = 1;
+    if (r->slot_state != r->state) r->slot_uncertain = 1;
   }
 
   /* Bit-true result against the ideal one */
