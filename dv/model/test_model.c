@@ -298,10 +298,75 @@ static void test_discriminator(void) {
   eqr_disc_decode(&tc, &dc);
   eqr_discriminate(&dc, 300, -50, &out);
   check(!(out.fixed_flags & FLAG_OUTLIER), "radius equal to radius2 is not an outlier");
-  check(out.outlier_uncertain, "radius at radius2 is left unchecked");
 
   eqr_discriminate(&dc, 1LL << 40, 0, &out);
   check(out.fixed_flags & FLAG_SATURATED, "large sum saturates z");
+}
+
+/* Rotation by 45 degrees, so that z, u and v all round */
+static void test_radius_rounding(void) {
+  printf("discriminator: radius test on the rounded u and v\n");
+  struct tone_cal tc;
+  memset(&tc, 0, sizeof(tc));
+  tc.disc_shift = 2;
+  tc.rot = 11585u | 11585u << 16;
+  tc.b01 = 32767;
+  tc.e01 = (uint32_t)(-1000) & 0xFFFFF;
+  tc.e02 = (uint32_t)(-1000) & 0xFFFFF;
+  tc.conf_lo = 20;
+  tc.conf_hi = 40;
+
+  /* z = (rnd(1201, 2), rnd(398, 2)) = (300, 100), exactly (300.25, 99.5)
+     u = rnd(11585 * 200, 14) = rnd(2317000, 14) = 141, exactly 141.95
+     v = rnd(11585 * 400, 14) = rnd(4634000, 14) = 283, exactly 282.66
+     u * u + v * v = 19881 + 80089 = 99970, and about 100046 from the exact z */
+  const int64_t s_re = 1201, s_im = 398;
+  struct disc_cal dc;
+  struct disc_out out;
+  tc.radius2_lo = 99970;
+  eqr_disc_decode(&tc, &dc);
+  eqr_discriminate(&dc, s_re, s_im, &out);
+  check_value(out.fixed_flags, 0, "radius2 99970 equal to u * u + v * v: no OUTLIER");
+  check_value(out.fixed_state, 0, "state 0 at u 141");
+  check_value(out.fixed_conf, 3, "confidence 3 at margin 859");
+
+  tc.radius2_lo = 99969;
+  eqr_disc_decode(&tc, &dc);
+  eqr_discriminate(&dc, s_re, s_im, &out);
+  check_value(out.fixed_flags, FLAG_OUTLIER, "radius2 99969 one below u * u + v * v: OUTLIER");
+  check_value(out.fixed_conf, 3, "OUTLIER leaves the confidence code");
+}
+
+/* Identity rotation at centre 0, so u = z and v = 0 and only z can clip */
+struct clip_case {
+  int64_t s_re;
+  int saturated;
+  const char *what;
+};
+
+static const struct clip_case clip_cases[] = {
+    {131071 * 16 + 7, 0, "rnd((131071 << 4) + 7, 4) = 131071 at the limit"},
+    {131071 * 16 + 8, 1, "rnd((131071 << 4) + 8, 4) = 131072 rounds past the limit"},
+    {-131072 * 16 - 8, 0, "rnd((-131072 << 4) - 8, 4) = -131072 at the limit"},
+    {-131072 * 16 - 9, 1, "rnd((-131072 << 4) - 9, 4) = -131073 rounds past the limit"},
+};
+
+static void test_z_clip(void) {
+  printf("discriminator: SATURATED at the 18-bit limit of z after rounding\n");
+  struct tone_cal tc;
+  memset(&tc, 0, sizeof(tc));
+  tc.disc_shift = 4;
+  tc.rot = 16384;
+  tc.b01 = 32767;
+  tc.radius2_lo = 0xFFFFFFFFu;
+  tc.radius2_hi = 0xFF;
+  struct disc_cal dc;
+  eqr_disc_decode(&tc, &dc);
+  for (int index = 0; index < (int)(sizeof clip_cases / sizeof clip_cases[0]); index++) {
+    struct disc_out out;
+    eqr_discriminate(&dc, clip_cases[index].s_re, 0, &out);
+    check_value((out.fixed_flags & FLAG_SATURATED) != 0, clip_cases[index].saturated, clip_cases[index].what);
+  }
 }
 
 /* A zero sum with the centre at 0 gives u = v = 0, so every s equals its offset */
@@ -640,7 +705,15 @@ static void test_feedback(int early) {
 }
 
 /* Record of one full window with the centre on the rounded z and s01 = e01 in the integer chain */
-static void guard_record(int e01, uint64_t *beat0, uint64_t *mask0) {
+/* One record of a constant input, with the centre placed at (x, y) from z */
+struct record_setup {
+  int e01;
+  uint32_t rot;
+  int x, y;
+  uint64_t radius2;
+};
+
+static void constant_record(const struct record_setup *setup, uint64_t *beat0, uint64_t *mask0) {
   const int level = 7, weight = 32765, length = 32;
   start_from_reset();
   constant_input = 1;
@@ -661,17 +734,18 @@ static void guard_record(int e01, uint64_t *beat0, uint64_t *mask0) {
   apb(1, EQR_IQ_M1, 16384u << 16, NULL);
   apb(1, EQR_DELAY, 2, NULL);
   apb(1, EQR_DISC_SHIFT(0), 13, NULL);
-  apb(1, EQR_CENTRE_I(0), (uint32_t)z_re & 0x3FFFF, NULL);
-  apb(1, EQR_CENTRE_Q(0), (uint32_t)z_im & 0x3FFFF, NULL);
-  apb(1, EQR_ROT(0), 16384, NULL);
+  apb(1, EQR_CENTRE_I(0), (uint32_t)(z_re - setup->x) & 0x3FFFF, NULL);
+  apb(1, EQR_CENTRE_Q(0), (uint32_t)(z_im - setup->y) & 0x3FFFF, NULL);
+  apb(1, EQR_ROT(0), setup->rot, NULL);
   apb(1, EQR_B01(0), 23170u | 23170u << 16, NULL);
-  apb(1, EQR_E01(0), (uint32_t)e01 & 0xFFFFF, NULL);
+  apb(1, EQR_E01(0), (uint32_t)setup->e01 & 0xFFFFF, NULL);
   apb(1, EQR_E02(0), (uint32_t)(-500) & 0xFFFFF, NULL);
   apb(1, EQR_E12(0), (uint32_t)(-500) & 0xFFFFF, NULL);
   apb(1, EQR_CONF_LO(0), 20, NULL);
   apb(1, EQR_CONF_HI(0), 40, NULL);
-  apb(1, EQR_RADIUS2_LO(0), 0xFFFFFFFFu, NULL);
-  apb(1, EQR_RADIUS2_HI(0), 0xFF, NULL);
+  apb(1, EQR_RADIUS2_LO(0), (uint32_t)setup->radius2, NULL);
+  apb(1, EQR_RADIUS2_HI(0), (uint32_t)(setup->radius2 >> 32) & 0xFF, NULL);
+  apb(1, EQR_IRQ_ENABLE, EQR_IRQ_ERROR, NULL);
   for (int k = 0; k < length; k++) write64((int)EQR_KERNEL(0, k), (uint64_t)weight);
   apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
   run(4);
@@ -700,7 +774,8 @@ static void test_guard_record(void) {
 
   printf("end to end: s01 = 0 in the integer chain and -0.18 unrounded, guard 0\n");
   long checked = eqr_m.records_state_checked;
-  guard_record(0, &beat0, &mask0);
+  const struct record_setup at_zero = {0, 16384, 0, 0, UINT64_C(0xFFFFFFFFFF)};
+  constant_record(&at_zero, &beat0, &mask0);
   check_value((beat0 >> 24) & 3, 1, "record state is the bit-true state 1");
   check_value((beat0 >> 26) & 3, 0, "record confidence 0");
   check_value((beat0 >> 28) & 0x7FF, EQR_FLAG_GUARD, "record flags GUARD");
@@ -709,7 +784,8 @@ static void test_guard_record(void) {
 
   printf("end to end: s01 = 6 in the integer chain, guard 0\n");
   checked = eqr_m.records_state_checked;
-  guard_record(6, &beat0, &mask0);
+  const struct record_setup at_six = {6, 16384, 0, 0, UINT64_C(0xFFFFFFFFFF)};
+  constant_record(&at_six, &beat0, &mask0);
   check_value((beat0 >> 24) & 3, 1, "record state 1");
   check_value((beat0 >> 26) & 3, 1, "record confidence 1");
   check_value((beat0 >> 28) & 0x7FF, 0, "record flags clear");
@@ -717,6 +793,37 @@ static void test_guard_record(void) {
   check_value(eqr_m.records_state_checked - checked, 1, "state compared with the double model");
   uint64_t other = beat0 & ~state_field;
   check(((other ^ beat0) & mask0) != 0, "a record with state 0 is a mismatch");
+}
+
+static void test_outlier_record(void) {
+  static const struct {
+    uint64_t radius2;
+    int outlier;
+  } cases[] = {{49985, 0}, {49984, 1}};
+
+  /* x 200 and y 100 with a 45-degree rotation give
+     u = rnd(11585 * 100, 14) = rnd(1158500, 14) = 71 and
+     v = rnd(11585 * 300, 14) = rnd(3475500, 14) = 212, so u * u + v * v = 5041 + 44944 = 49985.
+     s01 = rnd(23170 * 283, 15) = 200 is state 1 at margin 200 */
+  for (int c = 0; c < 2; c++) {
+    printf("end to end: u * u + v * v = 49985 against radius2 %llu\n", (unsigned long long)cases[c].radius2);
+    const struct record_setup setup = {0, 11585u | 11585u << 16, 200, 100, cases[c].radius2};
+    uint64_t beat0, mask0;
+    constant_record(&setup, &beat0, &mask0);
+    check_value((beat0 >> 24) & 3, 1, "record state 1");
+    check_value((beat0 >> 26) & 3, 3, "record confidence 3");
+    check_value((beat0 >> 28) & 0x7FF, cases[c].outlier ? EQR_FLAG_OUTLIER : 0,
+                cases[c].outlier ? "record flags OUTLIER" : "record flags clear");
+    check_value(mask0, ~0ull, "record fully checked, OUTLIER included");
+
+    uint32_t count = 0;
+    int slverr = 0, checked = 0;
+    eqr_model_apb(bench_ts - 1, 0, (int)EQR_ERR(EQR_ERR_OUTLIER), 0, &count, &slverr, &checked);
+    run(1);
+    check(checked, "OUTLIER counter read is checked");
+    check_value(count, (uint32_t)cases[c].outlier, "OUTLIER counter");
+    check_value(eqr_model_irq(), cases[c].outlier, "irq_o predicted from ERROR");
+  }
 }
 
 static void test_late_and_timeout(void) {
@@ -2216,12 +2323,15 @@ int main(void) {
   test_correction();
   test_precision_bound();
   test_discriminator();
+  test_radius_rounding();
+  test_z_clip();
   test_guard_band();
   test_rounding_allowance();
   test_early();
   test_feedback(0);
   test_feedback(1);
   test_guard_record();
+  test_outlier_record();
   test_late_and_timeout();
   test_resolution();
   test_link();
