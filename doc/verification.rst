@@ -46,17 +46,22 @@ also compared with the model's ideal result (exact sine and cosine, unrounded
 correction, one rounding at the output), and more than 2 LSB fails the
 scenario. Each scenario prints its largest deviation from the ideal result.
 
-The GUARD flag and the confidence code of a full result are predicted bit-true
-from the integer chain of the interface specification, section
-Discrimination. The expected state depends on GUARD. On a result without
-GUARD it is the model's double-precision state, computed from the same sum
-without rounding, so a design state that differs from it is a mismatch with no
-tolerance. On a result with GUARD it is the state of the integer chain. Apart
-from results that the model does not follow, the only discriminator output
-left unchecked is OUTLIER on a result whose radius lies within the fixed-point
-rounding of ``radius2``. ``make model-test`` also draws 400,000 points near the
-boundaries, at the largest rotations and normals, and checks that no result
-without GUARD has a double-precision state other than its integer one.
+The confidence code and the GUARD, OUTLIER and SATURATED flags of a full
+result are predicted bit-true from the integer chain of the interface
+specification, section Discrimination. OUTLIER is the integer compare of
+``u * u + v * v`` with ``radius2`` on the rounded and saturated u and v, so it
+is compared exactly on every record that the model follows, and so are the
+OUTLIER counter, IRQ_STATUS.ERROR and ``irq_o`` that it drives. The expected state depends on
+GUARD. On a result without GUARD it is the model's double-precision state,
+computed from the same sum without rounding, so a design state that differs
+from it is a mismatch with no tolerance. On a result with GUARD it is the
+state of the integer chain. The double-precision path decides nothing else.
+``make model-test`` checks the radius compare at ``radius2`` equal to
+``u * u + v * v`` and one below it on a case where z, u and v all round, and
+z at either 18-bit limit after rounding and one past it. It also draws 400,000
+points near the boundaries, at the largest rotations and normals, and checks
+that no result without GUARD has a double-precision state other than its
+integer one.
 
 The scoreboard also checks the order of records and capture packets on the
 stream. The model gives the cycles in which the two beats of each record enter
@@ -383,10 +388,15 @@ on record order, counters or program outcome.
 Known weaknesses
 ^^^^^^^^^^^^^^^^
 
-``irq_o`` and IRQ_STATUS.ERROR are left unchecked while the model cannot tell
-whether an OUTLIER result was counted (a radius near ``radius2``, or a result
-that the model does not follow), until a W1C write clears IRQ_STATUS.ERROR.
-The OUTLIER counter is left unchecked until it is cleared.
+The model does not follow a result with TIMEBASE, or one whose window read a
+kernel entry that was not written since power-up. Its state, confidence code
+and discriminator flags are not compared, and because the model cannot tell
+whether it counted as OUTLIER or GUARD, ``irq_o`` and IRQ_STATUS.ERROR are left
+unchecked until a W1C write clears IRQ_STATUS.ERROR, and the OUTLIER and GUARD
+counters until each is cleared. The capture scenarios (``capture_unaligned``,
+``capture_stall`` and ``capture_back_to_back``) write no kernel, so none of
+their records is followed and ``irq_o`` is left unchecked in most of their
+cycles.
 
 A window whose readout trigger an abort or a host stop discards becomes null
 in the second cycle after the cycle in which the flush takes effect. Up to a
