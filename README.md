@@ -83,13 +83,14 @@ make lint test elab
 | `make window-equiv`, `make link-equiv` | the window queue against its form before the fanout rework, and the link against its form before the registered queue heads, by induction (outside CI) |
 | `make mutants` | the mutants of `dv/mutants/mutants.tsv` marked for CI |
 | `make synth`, `make pnr` | OpenROAD flow synthesis and timing, and layout unit by unit (outside CI) |
-| `make netlist-test` | the laid-out units' netlists from X in Icarus, and one top-level scenario with each netlist in place of its RTL (outside CI, after `make pnr`) |
+| `make netlist-test` | every unit's netlist from X in Icarus, and one top-level scenario with each netlist in place of its RTL, failing for any unit without a netlist (outside CI, after `make pnr`) |
 
-`make pnr` lays out one unit at a time at the default build size, because the
-whole block (1.2 million cells) is far past what the flow routes in two hours.
-`PNR_UNITS` names the units (`eqr_link`, `eqr_stream`, `eqr_sequencer` and
-`eqr_host` by default), each laid out from the one `syn/config.mk` and
-`syn/constraints.sdc`.
+`make pnr` lays out one unit at a time, because the whole block (1.2 million
+cells) is far past what the flow routes in two hours. By default it lays out
+every unit that `eqr_top` instantiates, each from the one `syn/config.mk` and
+`syn/constraints.sdc`. The front, demodulator, integrator and discriminator are
+laid out at one tone and the sequencer, host, stream and link at the default
+build size, as `syn/units.mk` sets. `PNR_UNITS` can name a subset.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
 Yices and Bitwuzla, GCC, Python 3 with NumPy and, for `synth` and `pnr`, the OpenROAD flow
@@ -111,7 +112,7 @@ scripts with the IHP SG13G2 PDK.
 | Line and branch coverage of the RTL, default build | 90% | 98.7% of lines (1,702 of 1,725), 98.9% of branches (616 of 623), 19 of 19 cover points, 116 scenarios | `make coverage` |
 | Proofs at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 | pass | `link_rxq`, `seq_results`, `seq_wait` and `stream_records` with its four helper groups unbounded, `stream_records_reach` covers reached | `make formal` |
 | Mutants, 38 rows in every unit, half in control logic | every row killed or proved equivalent, at most two waived | 35 killed (M34 by `capture_unaligned` since the stream order check), 1 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py` |
-| Planted flush-restore fault of the window queue (a deliberate test bug, applied to a copy) | caught | caught by `window_flush_open`, `_close`, `_arm`, `_jump` and `_collision` and by the equivalence proof | `scripts/mutants.py --table dv/mutants/planted.tsv run` |
+| Planted flush-restore fault of the window queue (a deliberate test bug, applied to a copy) | caught | caught by `window_flush_open`, `_close`, `_arm`, `_jump` and `_collision` and by the equivalence proof | `scripts/mutants.py --table dv/mutants/planted.tsv run --ids P01` |
 | Window queue against its form before the fanout rework, with the later COLLISION fixes patched into that form | equivalent | proved by 1-induction with no depth bound at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 (131 s) | `make window-equiv` |
 | Link with registered queue heads against its form before them | equivalent | proved by 1-induction with no depth bound at NUM_PEERS 7 (218 s), every output compared | `make link-equiv` |
 | Peer frames from J - 4 to J + 6 + D around a timebase jump, port delays 7 and 7, 0 and 0, 1 and 6, and a WAIT on a peer at delay 7 | model and design agree | agree | `make tb-test` (`link_delay_jump_max`, `link_delay_jump_zero`, `link_delay_jump_skew`, `link_delay_earliest`, `link_delay_aborted_send`, `link_delay_write`) |
