@@ -91,6 +91,9 @@ endif
 # 150 global routing overflows next to their pin edges.
 export MACRO_PLACE_HALO = 40 40
 
+# Global routing capacity of each layer
+export FASTROUTE_TCL = $(EQR_ROOT)/syn/fastroute.tcl
+
 # The macros need their own grid, which the platform grid lacks
 export PDN_TCL = $(EQR_ROOT)/syn/pdn.tcl
 
