@@ -91,8 +91,10 @@ endif
 # 150 global routing overflows next to their pin edges.
 export MACRO_PLACE_HALO = 40 40
 
-# Global routing capacity of each layer
+# Global routing capacity of each layer. A few overflowing cells are left to
+# detailed routing, which has the tracks that the adjustment holds back.
 export FASTROUTE_TCL = $(EQR_ROOT)/syn/fastroute.tcl
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
 
 # The macros need their own grid, which the platform grid lacks
 export PDN_TCL = $(EQR_ROOT)/syn/pdn.tcl
