@@ -103,13 +103,13 @@ scripts with the IHP SG13G2 PDK.
 | Feedback latency, 256-cycle windows, eight tones, WAIT, BRANCH, TRIG at RTIME + 3 | at most 16 cycles | 15 cycles (min, median and max over 48 triggers) | `make tb-test` (`feedback_latency`) |
 | TRIG at RTIME + 3 after a WAIT completing 0 to 4 or more cycles after its start | met on its exact cycle | met in every case, tone and peer WAITs | `make tb-test` (`wait_done_at_once`) |
 | Early decisions, eight tones, thresholds from cycle 15 | reported | 233 of 256 results early, median decision cycle 15 | `make tb-test` (`early_latency`) |
-| Assigned state against the model outside the guard band, 10,000 shots per tone at three SNRs | identical | 0 mismatches at each SNR | `make tb-test` (`accuracy_low`, `accuracy_mid`, `accuracy_high`) |
+| Assigned state against the model outside the guard band, 10,000 shots per tone at three SNRs | identical | 0 mismatches at each SNR, on every full result without GUARD with no tolerance: 74,319, 74,382 and 78,448 results compared at low, mid and high SNR (5,681, 5,618 and 1,552 with GUARD), and GUARD and the confidence code equal to the bit-true model on all 240,000 | `make tb-test` (`accuracy_low`, `accuracy_mid`, `accuracy_high`) |
 | Integrated IQ against the ideal double-precision model, every record without OVERRANGE, SATURATED or TIMEBASE | within 2 LSB | at most 1 LSB on the default build with the 12-bit slope format (0.660 LSB before the ideal's rounding in `precision_phase`, 0.551 in `precision_band_edge`, 0.535 in `precision_clip`, 0.502 in `eight_tones`), and at most 1 LSB at every range end (0.809 LSB before rounding in `precision_clip` at one tone, 0.668 in `precision_phase` there, 0.660 at MAX_WINDOW 64 and 512 and with no peers) | `make tb-test` (`precision_*`, `eight_tones`, `accuracy_*`, `fault_mix`, `feedback_latency`), `make tb-test-ends` |
 | Integrated IQ against the bit-true model | equal | 0 LSB on every record | `make tb-test` |
 | Resolution, one ADC LSB of constant input, full-scale real weight over MAX_WINDOW cycles | at least 8 LSB | 8 LSB | `make tb-test` (`precision_resolution`) |
 | NCO worst spur, 12-bit slope format | 80 dB below the tone | 119.9 dB below the tone, with sine and cosine within 9.03 x 2^-21 of exact over every step of dt, against the specification's 4.32e-6 | `make nco-test`, `make model-test` |
 | Fault mix, 2,000 shots on eight tones | no hang, no lost or duplicated record, no unflagged mismatch | none of these | `make tb-test` (`fault_mix`) |
-| Line and branch coverage of the RTL, default build | 90% | 98.7% of lines (1,702 of 1,725), 98.9% of branches (616 of 623), 19 of 19 cover points, 116 scenarios | `make coverage` |
+| Line and branch coverage of the RTL, default build | 90% | 98.7% of lines (1,704 of 1,727), 98.9% of branches (618 of 625), 19 of 19 cover points, 127 scenarios | `make coverage` |
 | Proofs at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 | pass | `link_rxq`, `seq_results`, `seq_wait` and `stream_records` with its four helper groups unbounded, `stream_records_reach` covers reached | `make formal` |
 | Mutants, 38 rows in every unit, half in control logic | every row killed or proved equivalent, at most two waived | 35 killed (M34 by `capture_unaligned` since the stream order check), 1 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py` |
 | Planted flush-restore fault of the window queue (a deliberate test bug, applied to a copy) | caught | caught by `window_flush_open`, `_close`, `_arm`, `_jump` and `_collision` and by the equivalence proof | `scripts/mutants.py --table dv/mutants/planted.tsv run --ids P01` |
@@ -128,7 +128,7 @@ scripts with the IHP SG13G2 PDK.
 | Layout of `eqr_link`, default build, present RTL | routed, no DRC, no negative slack at either corner | 24,669 cells, 0 router DRC violations, setup -0.070 ns slow (12 endpoints from `seq_link_pop_i`) and +1.778 ns fast, hold +0.457 ns slow and +0.190 ns fast, 2 h 28 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_link`) |
 | Layout of `eqr_link`, default build, before the jump window change | routed, no DRC, no negative slack at either corner | 16,189 cells, 0 router DRC violations, setup +2.649 ns slow and +5.661 ns fast, hold +0.394 ns slow and +0.193 ns fast | `make pnr` (`PNR_UNITS=eqr_link`) |
 | Layout of `eqr_stream`, default build, with 4-entry result queues | routed, no DRC, no negative slack at either corner | 23,533 cells and 6 two-port SRAM macros, 0 router DRC violations, setup +1.19 ns slow and +5.01 ns fast, hold -0.055 ns slow (1 endpoint) and -0.049 ns fast (3 endpoints), missed | `make pnr` (`PNR_UNITS=eqr_stream`) |
-| Netlists from X, with `make synth SYN_VARIANT=<unit> EQR_TOP=<unit>` on the present RTL for `eqr_host`, `eqr_stream` and `eqr_acq_front` (one tone), the netlist of the present layout for `eqr_link` and an earlier synthesis for `eqr_sequencer` (RTL before the trigger queue and WAIT changes) | every control output known after reset, directed test and one top-level scenario pass | all five pass: host 12,471 checks with `registers` and `access_after_reset`, stream 326 with `backpressure`, front 8,371 with `cable_delay`, link 493 with `link_exchange`, sequencer 6,781 with `feedback_latency`. The front's layout netlist (older RTL) fails 4 checks | `make netlist-test`, with `NETLIST_WORK` for the synthesis runs |
+| Netlists from X, with `make synth SYN_VARIANT=<unit> EQR_TOP=<unit>` on the present RTL for `eqr_host`, `eqr_stream` and `eqr_demod` (one tone), the synthesis of the present integrator's layout run (one tone), the netlist of the present layout for `eqr_link`, and earlier syntheses for `eqr_acq_front` (RTL before the discarded COLLISION fix) and `eqr_sequencer` (RTL before the trigger queue and WAIT changes) | every control output known after reset, directed test and one top-level scenario pass | all seven pass: host 12,471 checks with `registers` and `access_after_reset`, stream 326 with `backpressure`, demodulator 18,651 with `band_edge`, integrator 25,801 with `early_first_cycle`, link 493 with `link_exchange`, front 8,371 with `cable_delay`, sequencer 6,781 with `feedback_latency`. The discriminator's testbench passes 88,138 checks on its RTL and has no netlist of the present RTL | `make netlist-test`, with `NETLIST_WORK` for the synthesis runs |
 
 Synthesis figures per unit and the multiplier list are in the
 microarchitecture document, section Synthesis results.
@@ -205,10 +205,12 @@ this list, and no scenario is listed as known failing.
   written to the design's behaviour. `stream_record_first` and
   `stream_record_edge` check it and pass at the default build and every range
   end.
-- The testbench compares `irq_o` in its exact cycle except for three causes
-  whose cycle the specification leaves open: the COLLISION count (within 4
-  cycles), the CAPTURE_DROP count (within 11) and IRQ_STATUS.SWAP after a
-  swap that waited for windows in flight (within 3).
+- The testbench leaves `irq_o`, IRQ_STATUS.ERROR and the OUTLIER and GUARD
+  counters unchecked after a result that the model does not follow (one with
+  TIMEBASE, or one whose window read a kernel entry never written since
+  power-up), until software clears them. The capture scenarios write no
+  kernel, so `irq_o` is unchecked in most of their cycles (verification
+  document, section Known weaknesses).
 - The front's netlist from its stopped layout counts OVERRANGE and GAP one
   cycle late (4 of 8,371 checks of `make netlist-test`). The RTL was fixed
   after that layout started, and the netlist of `make synth
