@@ -1184,6 +1184,19 @@ pins are placed at least 4 tracks apart. The flow places the SRAM macros with
 a 40 um halo, and ``syn/pdn.tcl`` joins their supply bars on Metal4 to the core
 stripes on TopMetal1 through Metal5 stripes.
 
+The sequencer and the four datapath units are placed at a target density of
+0.40, and the other units at 0.55. Global routing holds back 20% of the tracks
+of every layer from Metal2 to Metal5 (``syn/fastroute.tcl``), where the
+platform holds back 5%, and it leaves any overflow to detailed routing. With
+the platform's setting the integrator's global routing had no overflow, with
+Metal2 and Metal3 at about 20% and Metal4 and Metal5 at 2%, yet its detailed
+routing still had 8,466 violations after the second pass, 4,911 of them Metal2
+spacing faults and 3,254 Metal2 shorts. The host showed the same at 48,521
+violations after the first pass. At 50% the integrator's global routing
+stopped with 789 overflowing edges, 617 of them on Metal2, and at 30% it left
+31, and the incremental routing after the repair of the design stopped on
+them.
+
 Pins are placed on Metal3 on the east and west edges and on Metal2 on the
 north and south edges. The power ring lies on TopMetal1 and TopMetal2 and
 reaches 16.5 um outside the core, and every Metal1 rail joins it through a via
