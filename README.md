@@ -118,12 +118,12 @@ scripts with the IHP SG13G2 PDK.
 | Peer frames from J - 4 to J + 6 + D around a timebase jump, port delays 7 and 7, 0 and 0, 1 and 6, and a WAIT on a peer at delay 7 | model and design agree | agree | `make tb-test` (`link_delay_jump_max`, `link_delay_jump_zero`, `link_delay_jump_skew`, `link_delay_earliest`, `link_delay_aborted_send`, `link_delay_write`) |
 | STATUS and IRQ_STATUS reads on every access after START, STOP, SWAP and a W1C | as the specification's read timing | as specified | `make tb-test` (`status_read_timing`) |
 | Demodulator (NCO and mixer), one tone | at most 70,000 cells per tone | 84,354 cells (89,950 before the slope format, 134,159 before the area work), setup +2.215 ns slow and +2.378 ns fast before placement with the unit port budgets, missed | `make synth SYN_VARIANT=t1_split EQR_TOP=eqr_demod EQR_NUM_TONES=1` |
-| Discriminator, one tone | at most 20,000 cells per tone | 29,571 cells (43,868 before), setup +1.068 ns slow and +4.833 ns fast before placement with 5 ns on every port, missed | `make synth SYN_VARIANT=t1_eqr_discriminator EQR_TOP=eqr_discriminator EQR_NUM_TONES=1` |
+| Discriminator, one tone | at most 20,000 cells per tone | 29,571 cells on the RTL before the rounding allowance of GUARD (43,868 before the area work), setup +1.068 ns slow and +4.833 ns fast before placement with 5 ns on every port, missed | `make synth SYN_VARIANT=t1_eqr_discriminator EQR_TOP=eqr_discriminator EQR_NUM_TONES=1` |
 | Timing of `eqr_link` before placement, default build, 80 MHz, with the unit port budgets and registered queue heads | no negative slack | 18,786 cells (15,240 before the head registers), setup +0.840 ns slow and +2.092 ns fast, `link_seq_head_o` +2.640 ns slow, hold -0.086 ns fast before hold repair | `make synth SYN_VARIANT=link EQR_TOP=eqr_link` |
-| Full default build synthesized | at most 1,000,000 cells | 1,198,847 cells and 23 SRAM macros (demodulator 657,032, discriminator 236,117, integrator 126,937, front 79,659), 35 minutes, missed | `make synth` |
-| Timing of the full build before placement, 80 MHz | no negative setup slack at either corner | setup +1.516 ns slow (front correction products) and +5.719 ns fast, 0 failing endpoints, hold -0.728 ns slow and -0.273 ns fast before hold repair | `make synth` |
+| Full default build synthesized | at most 1,000,000 cells | 1,198,847 cells and 23 SRAM macros on the RTL before the three fixes of the sequencer, window queue and GUARD, not run since (demodulator 657,032, discriminator 236,117, integrator 126,937, front 79,659), 35 minutes, missed | `make synth` |
+| Timing of the full build before placement, 80 MHz | no negative setup slack at either corner | on the RTL before the three fixes, setup +1.516 ns slow (front correction products) and +5.719 ns fast, 0 failing endpoints, hold -0.728 ns slow and -0.273 ns fast before hold repair | `make synth` |
 | `m_axis_tready` slack at the slow corner, with its input delay | not negative | +5.596 ns in the full build, and no path to an SRAM pin | `make synth` |
-| Timing of `eqr_sequencer` before placement, default build, 80 MHz, with the unit port budgets | no negative slack | 28,409 cells, setup +1.633 ns slow and +2.320 ns fast, 0 failing endpoints, `seq_stream_armed_o` +1.658 ns, `seq_acq_win_valid_o` +1.839 ns, `seq_host_next_shot_o` +2.169 ns and `seq_host_prog_rdata_o` +2.172 ns slow, hold -0.808 ns slow and -0.194 ns fast before hold repair | `make synth SYN_VARIANT=seq EQR_TOP=eqr_sequencer` |
+| Timing of `eqr_sequencer` before placement, default build, 80 MHz, with the unit port budgets | no negative slack | on the RTL before the joined BRANCH fix, 28,409 cells, setup +1.633 ns slow and +2.320 ns fast, 0 failing endpoints, `seq_stream_armed_o` +1.658 ns, `seq_acq_win_valid_o` +1.839 ns, `seq_host_next_shot_o` +2.169 ns and `seq_host_prog_rdata_o` +2.172 ns slow, hold -0.808 ns slow and -0.194 ns fast before hold repair | `make synth SYN_VARIANT=seq EQR_TOP=eqr_sequencer` |
 | Timing of `eqr_integrator` before placement, one tone, 80 MHz, with the unit port budgets | no negative slack | 15,736 cells and 2 SRAM macros, setup +1.030 ns slow and +2.330 ns fast, `integ_busy_o` +3.138 ns slow, hold -0.797 ns slow and -0.189 ns fast before hold repair | `make synth SYN_VARIANT=integ1 EQR_TOP=eqr_integrator EQR_NUM_TONES=1` |
 | Layout of `eqr_link`, default build, present RTL | routed, no DRC, no negative slack at either corner | 24,669 cells, 0 router DRC violations, setup -0.070 ns slow (12 endpoints from `seq_link_pop_i`) and +1.778 ns fast, hold +0.457 ns slow and +0.190 ns fast, 2 h 28 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_link`) |
 | Layout of `eqr_link`, default build, before the jump window change | routed, no DRC, no negative slack at either corner | 16,189 cells, 0 router DRC violations, setup +2.649 ns slow and +5.661 ns fast, hold +0.394 ns slow and +0.193 ns fast | `make pnr` (`PNR_UNITS=eqr_link`) |
