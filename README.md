@@ -34,7 +34,8 @@ shadow calibration banks.
   integrated IQ has 8 LSB per ADC LSB of constant input and stays within 2 LSB
   of an ideal double-precision result by a bound given term by term.
 - Discriminator with rotation and scale, three linear boundaries with a guard
-  margin, a radius outlier test and a confidence code.
+  margin that also covers the rounding of the integer chain, a radius outlier
+  test and a confidence code.
 - Feedback sequencer with a 1,024-entry program memory, four result slots per
   tone, WAIT with timeout, BRANCH with four flag policies and repeat counters,
   a time-sorted 16-entry trigger queue, and prefetch so that a dependent
