@@ -57,15 +57,8 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m
 # Listing the macros here makes the slang frontend treat them as black boxes
 export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 
-# Floorplan and placement. Spread the sequencer and the datapath units evenly over
-# their cores. At a target density of 0.55 their Booth arrays and compare trees
-# were packed so tightly that detailed routing stalled on Metal2 spacing faults and
-# shorts, although global routing had no overflow.
-ifneq ($(filter $(EQR_TOP),eqr_acq_front eqr_demod eqr_integrator eqr_discriminator eqr_sequencer),)
-export PLACE_DENSITY = 0.40
-else
+# Floorplan and placement
 export PLACE_DENSITY = 0.55
-endif
 
 # Size the host's die for its pins. Laid out alone it has about 4,400 port bits,
 # nearly all calibration outputs, and with a die sized by utilization its first
