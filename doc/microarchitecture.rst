@@ -1184,18 +1184,14 @@ pins are placed at least 4 tracks apart. The flow places the SRAM macros with
 a 40 um halo, and ``syn/pdn.tcl`` joins their supply bars on Metal4 to the core
 stripes on TopMetal1 through Metal5 stripes.
 
-The sequencer and the four datapath units are placed at a target density of
-0.40, and the other units at 0.55. Global routing holds back 20% of the tracks
-of every layer from Metal2 to Metal5 (``syn/fastroute.tcl``), where the
-platform holds back 5%, and it leaves any overflow to detailed routing. With
-the platform's setting the integrator's global routing had no overflow, with
-Metal2 and Metal3 at about 20% and Metal4 and Metal5 at 2%, yet its detailed
-routing still had 8,466 violations after the second pass, 4,911 of them Metal2
-spacing faults and 3,254 Metal2 shorts. The host showed the same at 48,521
-violations after the first pass. At 50% the integrator's global routing
-stopped with 789 overflowing edges, 617 of them on Metal2, and at 30% it left
-31, and the incremental routing after the repair of the design stopped on
-them.
+Every unit is placed at a target density of 0.55. Global routing holds back
+half of the tracks of every layer from Metal2 to Metal5 (``syn/fastroute.tcl``),
+where the platform holds back 5%, and it leaves any overflow to detailed
+routing. With the platform's setting global routing packed Metal2 and Metal3
+and left Metal4 and Metal5 at about 2%, and detailed routing stalled on Metal2
+spacing faults and shorts although global routing had no overflow. The host
+had 48,521 violations after the first detailed routing pass that way, and
+none after the fourth with half of the tracks held back.
 
 Pins are placed on Metal3 on the east and west edges and on Metal2 on the
 north and south edges. The power ring lies on TopMetal1 and TopMetal2 and
