@@ -1190,8 +1190,9 @@ where the platform holds back 5%, and it leaves any overflow to detailed
 routing. With the platform's setting global routing packed Metal2 and Metal3
 and left Metal4 and Metal5 at about 2%, and detailed routing stalled on Metal2
 spacing faults and shorts although global routing had no overflow. The host
-had 48,521 violations after the first detailed routing pass that way, and
-none after the fourth with half of the tracks held back.
+had 48,521 violations after the first detailed routing pass that way. With
+half of the tracks held back it had 20,682 after the first pass and none after
+22 minutes of detailed routing.
 
 Pins are placed on Metal3 on the east and west edges and on Metal2 on the
 north and south edges. The power ring lies on TopMetal1 and TopMetal2 and

@@ -4,8 +4,8 @@
 # platform keeps 5%, so global routing packs Metal2 and Metal3 and leaves
 # Metal4 and Metal5 nearly empty, and detailed routing then stalls on Metal2
 # shorts and spacing faults. The host's layout had 48,521 violations after the
-# first detailed routing pass with 5% held back, and none after the fourth
-# with half.
+# first detailed routing pass with 5% held back, and with half it had 20,682
+# there and none at the end of detailed routing.
 set_global_routing_layer_adjustment $::env(MIN_ROUTING_LAYER)-$::env(MAX_ROUTING_LAYER) 0.5
 
 set_routing_layers -signal $::env(MIN_ROUTING_LAYER)-$::env(MAX_ROUTING_LAYER)
