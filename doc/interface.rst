@@ -67,10 +67,10 @@ normally.
 A reset of this block alone leaves its neighbours running. The reset drops
 ``m_axis_tvalid`` at once, as AXI4-Stream requires of a master in reset, so a
 packet can be cut after any beat, without TLAST. The sink must be reset with
-the block, or it must drop a packet that such a reset cuts. After reset the
-link starts again at sequence number 0, so a peer that was not reset counts the
-missing numbers as lost frames and marks the next frame LOSS. It counts nothing
-when the numbers happen to follow on.
+the block, or it must drop a packet that such a reset cuts. The link restarts
+its sequence numbers after reset (see `Result link`_), so a peer that was not
+reset counts the missing numbers as lost frames and marks the next frame LOSS.
+It counts nothing when the numbers happen to follow on.
 
 Ports
 -----
@@ -657,13 +657,12 @@ for one of the two cycles. Programs must expect a jump to cut a shot short
 and rerun it.
 
 The queued windows become null in the cycle of the discard, the second after
-the jump cycle. The window of a MEASURE that executes in the discard cycle is a
-TIMEBASE null window. Because a null window at the head of the window queue
-leaves in the first cycle in which it is at the head, the head leaves in that
-cycle and the others follow one per cycle. A MEASURE that is stalled on a full
-window queue in that cycle still stalls, as a MEASURE that finds all four
-entries taken stalls even when one of them leaves. The abort then discards it,
-so it never executes. It takes no shot id, arms nothing and makes no record.
+the jump cycle, so the head leaves in that cycle and the others follow one per
+cycle. The window of a MEASURE that executes in the discard cycle is a
+TIMEBASE null window. A MEASURE that is stalled on a full window queue in that
+cycle still stalls, as a MEASURE that finds all four entries taken stalls even
+when one of them leaves. The abort then discards it, so it never executes. It
+takes no shot id, arms nothing and makes no record.
 
 A window not judged COLLISION whose first sample is in the jump cycle or one of
 the two cycles after it either opens, flagged TIMEBASE, or retires as a
@@ -717,8 +716,8 @@ State
 START loads the program counter from START_PC and clears the general
 registers, repeat counters, BITS, LEAK, FLAGACC and LAST. TREF and RTIME are
 set to the timestamp of the cycle after the one in which the START write
-completes. The next shot id is kept across runs and can be
-written by the host while the sequencer is not running.
+completes. The next shot id is kept across runs, and the host can write it
+between runs (see `Errors on the bus`_).
 
 Instruction encoding
 ^^^^^^^^^^^^^^^^^^^^
@@ -1085,9 +1084,9 @@ in the first cycle after the cycle in which the write of CTRL.STOP completes.
 
 The discarded windows become null in the second cycle after the cycle in which
 the abort or stop takes effect, because the discard reaches the window queue
-through a register. A null window at the head leaves in the first cycle in
-which it is at the head, so the head leaves in that cycle and the others
-follow one per cycle.
+through a register. From that cycle each discarded window leaves in the first
+cycle in which it is at the head of the window queue, so a discarded head
+leaves in that cycle.
 
 An abort raised by an instruction records that instruction's address. A
 TIMEBASE abort and a host stop record the address of the instruction in the
@@ -1211,7 +1210,8 @@ Stream
 
 The stream carries records and capture packets on 64-bit AXI4-Stream beats.
 A packet ends with ``m_axis_tlast``. ``m_axis_tvalid`` stays high and the beat
-stays unchanged until accepted.
+stays unchanged until accepted, unless a reset cuts the packet (see
+`Clock and reset`_).
 
 Records
 ^^^^^^^
@@ -1368,7 +1368,7 @@ Global registers
    * - 0x0014
      - NEXT_SHOT
      - RW
-     - [15:0] id of the next MEASURE; writable only while not running
+     - [15:0] id of the next MEASURE
    * - 0x0018
      - IRQ_STATUS
      - W1C
@@ -1727,9 +1727,9 @@ Requests that meet
    * - A TIMEBASE abort and HALT
      - The abort wins with cause TIMEBASE and the address of the HALT. ABORT
        is raised and HALT is not.
-   * - A timebase jump and a MEASURE
-     - The MEASURE is discarded by the abort, and its window becomes a
-       TIMEBASE null window.
+   * - The discard after a timebase jump and a MEASURE that executes
+     - The MEASURE's trigger is discarded, and its window becomes a TIMEBASE
+       null window.
    * - A TIMEBASE abort and an instruction that executes
      - The instruction executes first, then the abort takes effect and records
        the instruction's address (see `Abort and stop`_).
