@@ -528,7 +528,7 @@ product ranges, swept all 2^30 table offsets of one quadrant against exact
 sine and cosine, built a worst-case window at MAX_WINDOW 64 and 512, and
 measured the spurs with a NumPy FFT at 45 frequency words. The bound holds
 (0.91 LSB before the output rounding in the joint worst case, spurs at
--119.7 dBc at worst). S1 and S2 are the reviewer's findings. The format is
+-119.7 dBc at worst). A1 and A2 are the reviewer's findings. The format is
 now the specification's (Datapath arithmetic, sections NCO and Precision), in
 the RTL, the table generator, the reference model and the NCO unit test's
 model.
@@ -553,13 +553,12 @@ model.
        demodulator now uses three products per lane with the sample pre-add
        in the front, NCO pre-adds in place of the output copies, and one
        tree per product and per slope correction, and the NCO's slope
-       correction takes the reviewed narrower format. The demodulator is 84,354
-       cells at one tone, still over its budget.
+       correction takes the reviewed narrower format. The demodulator and the
+       full build are still over their budgets.
      - ``make synth SYN_VARIANT=t1_split EQR_TOP=eqr_demod
-       EQR_NUM_TONES=1``, ``make synth`` (full build, 1,198,847 cells, still
-       over its budget), ``nco-test``, ``tb:precision_*``,
-       ``tb:eight_tones``
-   * - S1
+       EQR_NUM_TONES=1``, ``make synth`` (full build), ``nco-test``,
+       ``tb:precision_*``, ``tb:eight_tones``
+   * - A1
      - At phase 0 the corrected cosine is clipped from 2,097,157 to the
        maximum, 8.93 x 2^-21 away from the first-order value, outside the
        per-component rounding term the proposal states. The current format
@@ -570,7 +569,7 @@ model.
        9.027 x 2^-21 at worst. The clip does not always move the value
        towards the exact one, so that wording was not used.
      - ``model-test`` (sweep of the bit-true NCO), ``nco-test``
-   * - S2
+   * - A2
      - The proposal gives a margin of 0.09 LSB to the 2 LSB target, but both
        results are integers, so the margin before the output rounding is
        larger (1.09 LSB in the joint worst case).
@@ -732,8 +731,8 @@ widths hold (``|p * x + q * y|`` at most 17,179,803,648, ``|s|`` at most
 double-precision path stayed within its bound (2.4990 LSB worst of 300,000
 cases against 2.5), the present arithmetic's bound held (3.41 LSB worst seen
 against 5.5, about 4.33 by analysis), the stage table keeps the result in
-stage 12, and the fixes of D1 to D7 close their failing cases except as R1 and
-R3 say. No high fault was found. R1, R2 and R4 are medium, R3, R5 and R6 low.
+stage 12, and the fixes of D1 to D7 close their failing cases except as C1 and
+C3 say. No high fault was found. C1, C2 and C4 are medium, C3, C5 and C6 low.
 The proposal is not in the RTL or the model, and its text has not been
 changed for these findings.
 
@@ -746,7 +745,7 @@ changed for these findings.
      - Severity
      - Fix
      - Covered by
-   * - R1
+   * - C1
      - The conversion changes DISC_SHIFT, the centres, E01 to E12, GUARD and
        the confidence levels, which keep their offsets. A host written for
        the present map that writes only these gets no PSLVERR. With
@@ -760,7 +759,7 @@ changed for these findings.
        change to a new offset, or state that they keep their meaning only
        when k = 0 and c = 1.
      - none yet (not implemented)
-   * - R2
+   * - C2
      - Step 1 limits k by p and q only, so with short normals one LSB of z
        becomes many units of u and the radius test loses resolution. With
        rot = 1, normals of length 1/16, shift 8 and radius2 = 1,000,000,
@@ -771,18 +770,18 @@ changed for these findings.
      - Also limit k so that ``max(|rot_re|, |rot_im|) * 2^k`` stays below
        2^15.
      - none yet (not implemented)
-   * - R3
+   * - C3
      - In the D3 example the rule of step 1 gives k = 9, not the 8 that the
        text uses. With k = 9, s01 runs from 3 to 6 depending on how
        x = y = 181,000 splits between z and the centre, and 3 is inside a
        guard of 4, the failing outcome of D3. The rule does not say what
        happens when no k passes.
      - low
-     - The limit of R2 gives k = 8 here. Say that k is 0 when none passes,
+     - The limit of C2 gives k = 8 here. Say that k is 0 when none passes,
        and state the error after the move, up to
        ``2 * (|p| + |q|) / 2^15`` LSB.
      - none yet (not implemented)
-   * - R4
+   * - C4
      - Converting can change a state without a flag at guard 3, with no move
        and no scaling. With rot = (-9605, 20712), boundaries (32543, 3831,
        207311), (19774, -26129, 273838), (30734, 11364, 155524), centres
@@ -797,7 +796,7 @@ changed for these findings.
        and tell the user to raise the guard by it over the tone's range of x
        and y, or keep more coefficient bits.
      - none yet (not implemented)
-   * - R5
+   * - C5
      - A move with k above 0 doubles p and q, so a guard that met the present
        bound can fall below the new one. With rot = (-171, 17806) and
        B02 = (-27420, -17941), guard 2 exceeds the present bound of 1.95,
@@ -809,7 +808,7 @@ changed for these findings.
      - Add a step that raises the guard above ``(|p| + |q|) / 2^15 + 0.5``,
        or to 3.
      - none yet (not implemented)
-   * - R6
+   * - C6
      - The text does not say that the interface rule that a state must equal
        the model's gains the minimum guard, whether a result with clipped z
        is exempt, or how the double-precision path saturates z.
@@ -881,9 +880,10 @@ Findings from directed tests and probes
 ---------------------------------------
 
 The findings below came from directed scenarios written from the
-specification, from reading the window queue while fixing one of them, and
-from a unit synthesis. They are design faults or gaps of the specification,
-not review findings, and each names the change and the run that covers it.
+specification, from reading the design, the model and the layout flow, and
+from unit syntheses and layouts. They are faults of the design, the
+specification, the model, the bound checkers or the layout flow, not review
+findings, and each names the change and the run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -932,7 +932,7 @@ not review findings, and each names the change and the run that covers it.
      - low
      - The checkers' enables start low and wait for the first reset. The
        design was not changed.
-     - ``registers`` at seeds 1 to 60 with ``TB_SEED``
+     - ``tb:registers`` at seeds 1 to 60 (``TB_SEED``)
    * - T5
      - The host's copy of the next shot id was merged back into the working
        counter by synthesis, keep attribute and all, so the port still hung

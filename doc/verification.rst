@@ -87,13 +87,15 @@ was left unchecked (see `Known weaknesses`_).
 Mutants
 -------
 
-The table ``dv/mutants/mutants.tsv`` lists 38 one-line faults. These are
-deliberate test bugs: each is applied only to a copy of the repository and
-never to the product. The first 30 lines were drawn once with ``shuf`` by
-``scripts/mutants.py draw``, 15 in control logic and 15 in the arithmetic
-datapath, and each fault was taken from a fixed list of operators. Eight rows
-were added later so that every unit holds at least two, four of them in control
-logic. Each row names the test that must catch it. ``scripts/mutants.py run``
+The table ``dv/mutants/mutants.tsv`` lists 38 one-line faults, 19 in control
+logic and 19 in the arithmetic datapath. These are deliberate test bugs: each
+is applied only to a copy of the repository and never to the product. The
+first 30 lines were drawn once with ``shuf`` by ``scripts/mutants.py draw``,
+15 in each class, and each fault was taken from a fixed list of operators.
+Later draws only added rows. Eight were added so that every unit holds at
+least two, four of them in control logic, and one data row was drawn for each
+of the six rows whose line the RTL no longer holds (M16, M18, M32, M37, M39
+and M40). Each row names the test that must catch it. ``scripts/mutants.py run``
 applies each selected row to a copy, rebuilds the testbench at a reduced size
 and runs that test. Only a failure of the test, or the testbench's cycle
 watchdog, counts as a kill. A build error, a wall-clock time-out or a scenario
@@ -112,8 +114,8 @@ testbench passes each peer's frames to its receive port through a link of 0 to
 PEER_DELAY before it enables the port. The scenarios cover ordinary operation
 (``one_tone``, ``eight_tones``, ``feedback``), the corner cases of the
 requirements (``cable_delay``, ``early_first_cycle``, ``result_timeout``,
-``swap_mid_shot``, ``band_edge``, ``gap_final_cycle``), one scenario per review
-finding (named in the design review), the targets (``feedback_latency``,
+``swap_mid_shot``, ``band_edge``, ``gap_final_cycle``), the findings that the
+design review names a scenario for, the targets (``feedback_latency``,
 ``early_latency``, ``accuracy_low``, ``accuracy_mid``, ``accuracy_high``), the
 link, capture and fault mix, and directed cases that close gaps found by
 mutation and coverage. The precision scenarios (``precision_phase``,
@@ -129,6 +131,38 @@ queue entry is freed, the address recorded by each kind of abort, and RTIME
 after a WAIT that completes at once. ``make tb-test-ends`` runs the suite,
 without the three accuracy runs, on NUM_TONES 1, MAX_WINDOW 64 and 512 and
 NUM_PEERS 0.
+
+Every scenario that is not named above or in the tables below belongs to one
+of these groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Scenarios
+   * - Host, swap and reset
+     - ``registers``, ``access_after_reset``, ``host_edges``,
+       ``table_readback``, ``next_shot_busy``, ``swap``, ``stale_tables``,
+       ``reset_mid_traffic``
+   * - Stream and capture
+     - ``backpressure``, ``credit_stall``, ``stream_share``,
+       ``capture_unaligned``, ``capture_stall``, ``capture_back_to_back``,
+       ``capture_lanes``, ``capture_release``
+   * - Link
+     - ``link_exchange``, ``link_reset``, ``link_enable``, ``link_jump``
+   * - Front and datapath
+     - ``iq_matrix``, ``iq_clip_positive``, ``nco_sweep``,
+       ``back_to_back_offsets``, ``collision_real``, ``disc_edges``,
+       ``disc_saturation``, ``result_flags``
+   * - Sequencer
+     - ``shot_wrap``, ``reassigned_slot``, ``unmeasured_tone``,
+       ``conditional_ahead``, ``repeat_policies``, ``branch_timing``,
+       ``program_aborts``, ``trigger_queue_full``, ``measure_order``,
+       ``timeout_path_first``
+   * - Aborts and timebase jumps
+     - ``abort_discard``, ``abort_while_arming``, ``abort_meetings``,
+       ``timebase_jump``, ``measure_at_jump``, ``jump_while_halted``,
+       ``jump_passed_head``, ``aborted_end_forgotten``
 
 The scenarios below check the assigned state. Every state mismatch on a result
 without GUARD fails them, and so does every GUARD flag or confidence code that
@@ -578,7 +612,7 @@ formal``.
    * - ``prove``
      - every output equal, and the helper ties below
      - smtbmc yices, 1-induction
-     - unbounded, passes in about 50 s
+     - unbounded, passes in 79 s
    * - ``cover``
      - a full queue, a flush that keeps a window with the queue full and a
        window open, a flush that keeps a window with the head off slot 0 and
@@ -617,21 +651,11 @@ in 218 s. The outcome of the ``cover`` task is not recorded here.
 Mutant results
 --------------
 
-The table was drawn once, and a row leaves it only when its line is gone
-(``scripts/mutants.py prune`` finds such rows). The first two to leave were
-M18 in the NCO and M16 in the discriminator's boundary sum, whose lines the
-datapath revision removed, and ``scripts/mutants.py refill`` drew one data row
-for each (M31 and M32) from the unit with the fewest rows of that class.
-
-After the datapath and sequencer changes, every row was run again with
-``scripts/mutants.py run`` at NUM_TONES 2, MAX_WINDOW 64 and NUM_PEERS 1, and
-the rows of the mixer and discriminator again after their products became
-Booth rows. 27 rows are killed by the test in their row. Two of these needed a
-new test. M31 (rounding of the corrected cosine) survived ``tb:eight_tones``
-and is killed by ``nco-test``, which checks the NCO bit for bit. M32 (a sign in
-the sum of the lanes that start a window cycle) survived ``tb:eight_tones``,
-whose windows start on lane 0, and is killed by ``tb:back_to_back_offsets``.
-The remaining three are handled as follows.
+Each row was run with ``scripts/mutants.py run`` at NUM_TONES 2, MAX_WINDOW 64
+and NUM_PEERS 1 against the test in its row, after the table holding it was
+committed. 35 rows are killed, and these are the rows marked ``yes`` in the
+``ci`` column, which ``make mutants`` runs in CI. M17 is proved equivalent,
+and M07 and M08 are waived.
 
 .. list-table::
    :header-rows: 1
@@ -641,7 +665,8 @@ The remaining three are handled as follows.
      - Reason
    * - M17
      - proved equivalent (``scripts/mutants.py equiv --id M17 --top
-       eqr_acq_front``), again on the revised front
+       eqr_acq_front --files
+       rtl/eqr_pkg.sv,rtl/eqr_acq_window.sv,rtl/eqr_acq_front.sv``)
      - The clamp returns the lower limit either way when the value equals it.
    * - M07
      - waived
@@ -662,12 +687,16 @@ M07 and M08 were also run against the abort and timebase scenarios
 ``measure_at_jump``, ``jump_while_halted``, ``aborted_end_forgotten``,
 ``jump_passed_head`` and ``timebase_abort_pc`` for M08), and both survived.
 
-The link and the stream held no row, so ``scripts/mutants.py refill --count
-38`` drew eight more from the RTL as it stood: two control rows each in the
-link and the stream, and four data rows in the units with the fewest rows (two
-in the discriminator, one each in the integrator and the demodulator). The
-table was committed before any of them ran. Each was run against its test at
-NUM_TONES 2, MAX_WINDOW 64 and NUM_PEERS 1.
+M31 (rounding of the corrected cosine) and M42 (rounding of the bin offset
+dt) survive ``tb:eight_tones``, the default test of their unit, and are killed
+by ``nco-test``, which checks the NCO bit for bit. M34 gives the capture
+packet the stream when a record and a capture packet both wait at a packet
+boundary, where the interface specification gives the record priority. The
+scoreboard's check of the order of records and capture packets sees it, and
+``tb:capture_unaligned`` kills it with a capture packet that goes ahead of a
+waiting record. ``stream_record_first`` kills it as well.
+
+The rows drawn after the first 30 have these tests and outcomes.
 
 .. list-table::
    :header-rows: 1
@@ -683,9 +712,7 @@ NUM_TONES 2, MAX_WINDOW 64 and NUM_PEERS 1.
    * - M34
      - ``eqr_stream.sv``, source grant when both sources wait
      - ``tb:capture_unaligned``
-     - survived ``tb:backpressure`` and the suite, killed by
-       ``tb:capture_unaligned`` once the scoreboard checked the record and
-       capture order
+     - killed (record and capture order in the scoreboard)
    * - M35
      - ``eqr_link.sv``, frame loss counted before the base frame
      - ``tb:link_exchange``
@@ -694,59 +721,10 @@ NUM_TONES 2, MAX_WINDOW 64 and NUM_PEERS 1.
      - ``eqr_stream_capture.sv``, capture drop strobe
      - ``tb:backpressure``
      - killed (stream checker assertion)
-   * - M37
-     - ``eqr_disc_lane.sv``, guard margin test
-     - ``tb:eight_tones``
-     - killed (records and triggers)
    * - M38
      - ``eqr_integ_lane.sv``, early state bit
      - ``tb:eight_tones``
      - killed (records and triggers)
-   * - M39
-     - ``eqr_demod_tone.sv``, sign of lane 0 in the carried sum
-     - ``tb:eight_tones``
-     - survived
-   * - M40
-     - ``eqr_disc_lane.sv``, rounding constant of the boundary bias
-     - ``integ-test``
-     - survived ``tb:eight_tones``, ``disc_edges``, ``disc_saturation`` and
-       ``accuracy_mid``, killed by ``integ-test`` (states of points on a
-       boundary)
-
-M34 gives the capture packet the stream when a record and a capture packet
-both wait at a packet boundary, where the interface specification gives the
-record priority. It survived every scenario of the suite at the mutant build
-size, because the scoreboard then checked records and capture beats in two
-separate queues and never their order on the stream. With the order check in
-the scoreboard, ``scripts/mutants.py run --ids M34 --test tb:capture_unaligned``
-killed the row in 99 s, the first error being a capture packet that went
-ahead of a waiting record. ``stream_record_first`` killed it as well, in
-101 s. When the row was drawn, that scenario also failed on the unchanged RTL
-at the mutant build size, under a waiting rule one cycle earlier than the one
-the specification now gives, so the row names ``capture_unaligned``.
-
-M39, before its line was removed, changed the sign of lane 0 in the sum
-carried to the next window cycle.
-The carried lanes are those at and above a window's first lane when that lane
-is not 0, so lane 0 is never carried and its mask bit is always clear. The
-fault is therefore believed equivalent, but the proof needs the front's mask
-logic together with the mixer, and the equivalence mode of
-``scripts/mutants.py`` proves one module with free inputs. It has not been
-proved.
-
-The demodulator and discriminator area work then removed the lines of M32,
-M39, M37 and M40, which left the table (``scripts/mutants.py prune``), and
-``scripts/mutants.py refill --count 38`` drew four data rows in their place.
-The table was committed before they ran, and each was run at NUM_TONES 2,
-MAX_WINDOW 64 and NUM_PEERS 1.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Line
-     - Test
-     - Outcome
    * - M41
      - ``eqr_booth_rows.sv``, inversion of a negative row
      - ``tb:eight_tones``
@@ -754,8 +732,7 @@ MAX_WINDOW 64 and NUM_PEERS 1.
    * - M42
      - ``eqr_nco.sv``, rounding of the bin offset dt
      - ``nco-test``
-     - survived ``tb:eight_tones``, killed by ``nco-test``, which checks the
-       NCO bit for bit
+     - killed
    * - M43
      - ``eqr_disc_lane.sv``, sign of u squared in the radius sum
      - ``tb:eight_tones``
@@ -765,8 +742,13 @@ MAX_WINDOW 64 and NUM_PEERS 1.
      - ``tb:eight_tones``
      - killed
 
-Rows marked ``yes`` in the ``ci`` column are the killed rows, and ``make
-mutants`` runs them in CI.
+The last run of all 35 killed rows was the ``make mutants`` of the
+``.ci/run`` timed last under `Stage times`_. It ran on the RTL before the
+fixes of findings T7, T8 and T9 of the design review (section Findings from
+directed tests and probes), which changed the sequencer's fetch and WAIT, the
+window queue and the discriminator lane. The rows have not been run on the
+present RTL, and M17 has not been proved on it again. The mutated lines
+themselves are unchanged, and only their line numbers were updated.
 
 Planted faults
 --------------
@@ -844,7 +826,7 @@ run fails its target.
      - Half of ``JOBS`` mutant copies at a time, each built with two jobs and
        compiled at ``-O1`` (``TB_QUICK=1``)
 
-``make tb-test`` still runs the whole suite in one process, or one scenario
+``make tb-test`` runs the whole suite in one process, or one scenario
 with ``SCENARIO``, for use at your desk. The longest scenarios
 (``accuracy_low``, ``accuracy_mid``, ``accuracy_high`` and ``fault_mix``) start
 first in both parallel runs.
@@ -858,30 +840,24 @@ At ``-O0`` the build took 70 s of CPU time, but the same scenario ran for
 Stage times
 ^^^^^^^^^^^
 
-Before the targets ran their jobs side by side, a full run of ``.ci/run`` on a
-clean clone took 63 minutes on an 8-core machine, 37 of them in ``make lint test elab`` and 17 in
-``make mutants``. The stages below were timed one at a time on an 8-core
-machine that was shared with two layout runs and other builds (load average
-between 15 and 28), with fewer jobs than the default. Wall times are therefore
-several times longer than on an idle machine, and the CPU time (user and
-system) is given beside them. A later ``.ci/run`` on a clean clone, with an
-empty HOME and one layout run beside it, took 21 minutes from its start to the
-end of the default build's suite (package install, lint, the unit tests, the
-coverage testbench build and the 110 scenarios).
+Three runs of the whole of ``.ci/run`` have been timed to their end, each on
+a clean clone with an empty HOME, and all three passed. On the CI machine,
+with eight cores, it took 2,131 s (36 minutes). Pinned to two cores of an
+8-core machine with ``taskset -c 0,1``, it took 6,726 s (112 minutes), within
+the two hours that a two-core machine allows. The other six cores of that
+machine ran two layouts and several testbench builds throughout, so the pinned
+run shared memory bandwidth and disk with them, and its time is an upper
+figure. Of the 112 minutes, the 34 mutant copies that CI then ran took 39, one
+at a time. The latest run, on eight cores with 116 scenarios in the default
+suite, took 3,348 s (56 minutes), with a layout run beside it for its first
+10 minutes and a netlist test for its first 20. The default suite now has 127
+scenarios, and no run of ``.ci/run`` has been timed with them.
 
-Two runs of the whole of ``.ci/run`` have been timed to their end, both on a
-clean clone with an empty HOME and both passing. On the CI machine, with eight
-cores, it took 2,131 s (36 minutes). Pinned to two cores of an 8-core machine
-with ``taskset -c 0,1``, it took 6,726 s (112 minutes), within the two hours
-that a two-core machine allows. The other six cores of that machine ran two
-layouts and several testbench builds throughout, so the pinned run shared
-memory bandwidth and disk with them, and its time is an upper figure. Of the
-112 minutes, the 34 mutant copies that CI runs took 39, one at a time. A
-later run on eight cores, with a synthesis of the full build beside it, took
-3,280 s (55 minutes). The latest run, on a clean clone of eight cores with an
-empty HOME and 116 scenarios in the default suite, took 3,348 s (56 minutes),
-with a layout run beside it for its first 10 minutes and a netlist test for
-its first 20. It passed.
+The stages below were timed one at a time on an 8-core machine that was
+shared with two layout runs and other builds (load average between 15 and
+28), with fewer jobs than the default. Wall times are therefore several times
+longer than on an idle machine, and the CPU time (user and system) is given
+beside them.
 
 .. list-table::
    :header-rows: 1
@@ -911,8 +887,7 @@ its first 20. It passed.
      - ``make tb-suite COV_JOBS=4``
      - 499 s
      - 837 s
-   * - Coverage report from that run of 97 scenarios, on earlier RTL: 99.9%
-       of lines, 98.9% of branches, 18 of 18 cover points
+   * - Coverage report from that run of 97 scenarios
      - ``make coverage``
      - 4 s
      - 3 s
@@ -921,7 +896,7 @@ its first 20. It passed.
      - 487 s
      - 127 s
    * - Two mutant copies, M33 (``tb:link_exchange``) at ``-O1`` and M40
-       (``integ-test``)
+       (``integ-test``, a row whose line the RTL no longer holds)
      - ``scripts/mutants.py run --ids M33,M40 --jobs 2`` with ``TB_JOBS=2``
      - 214 s and 403 s
      - 328 s
@@ -937,6 +912,7 @@ as many compile groups as build jobs, so with two jobs the largest groups took
 13 to 17 minutes of compiler time each, while CI builds with one group per
 core. In the suite, ``fault_mix`` took 252 s of CPU time and set the length of
 the run, and the three accuracy runs took about 90 s each. The range-end
-suite and a full ``make mutants`` were not run. ``make tb-test-ends`` was run
+suite and a full ``make mutants`` were not timed as stages, only within the
+runs of ``.ci/run`` above. ``make tb-test-ends`` was run
 on one small build with two scenarios and a name that does not exist, which it
 reported as a failure.
