@@ -478,7 +478,8 @@ above), so the busy flags now get 4.0 ns and the host 7.0 ns of the cycle.
 Full build
 ~~~~~~~~~~
 
-``make synth`` of the full default build took 35 minutes on the present RTL,
+``make synth`` of the full default build took 35 minutes on the RTL before
+the fixes of the joined BRANCH, the discarded COLLISION window and GUARD,
 25 of them in Yosys (16 minutes of processor time), on a machine shared with a
 CI run. Every multiplier is Booth-encoded. The cells per unit:
 
@@ -656,8 +657,10 @@ has +2.640 ns slow and +2.847 ns fast, and register to register the slack is
 15,240 cells and -0.093 ns on ``link_seq_head_o`` after global routing in the
 link's layout.
 
-The sequencer row is the present RTL with the unit port budgets (``make synth
-SYN_VARIANT=seq EQR_TOP=eqr_sequencer``). Its worst setup path runs from the
+The sequencer row is the RTL before the joined BRANCH fix, with the unit port
+budgets (``make synth SYN_VARIANT=seq EQR_TOP=eqr_sequencer``). The present
+RTL gives 28,417 cells in the synthesis step of ``make pnr
+PNR_UNITS=eqr_sequencer``. Its worst setup path runs from the
 link's queue heads into the reference time register. At the slow corner the
 outputs that the known issues named have ``seq_stream_armed_o`` +1.658 ns and
 ``seq_acq_win_valid_o`` +1.839 ns (both from the LATE compare of ``ts_i``),
@@ -756,12 +759,13 @@ path starts at a register.
   fanout of 307.
 * Sequencer: before the trigger queue rework, ``link_seq_head_i`` through
   ``u_peer`` into the trigger queue (``entry_time_q``) at -0.857 ns, with 1,314
-  failing endpoints. After it, no endpoint fails at either corner. The worst
-  path is the program memory's read data straight to the unit output
+  failing endpoints. After it, with 5 ns on every port before the unit port
+  budgets, no endpoint failed at either corner. The worst
+  path was the program memory's read data straight to the unit output
   ``seq_host_prog_rdata_o`` at +0.172 ns, then ``ts_i`` through the LATE
   compare to ``seq_stream_armed_o`` at +0.666 ns and to ``seq_acq_win_valid_o``
   at +0.846 ns, each carrying the 5 ns input or output delay. Register to
-  register the worst is +3.958 ns.
+  register the worst was +3.958 ns.
 * Stream: ``m_axis_tready`` into the capture register ``ram_sample_s5`` at
   5.651 ns. No path from ``m_axis_tready`` reaches an SRAM macro pin.
 
@@ -1008,9 +1012,10 @@ constant outputs, 728 bits of the seven absent tones and 102 bits of the error
 increments that the discriminator never raises, and only the latter remain in
 the eight-tone build. The run reported 29,571 cells, so the budget is still
 missed. The runs below do not include the guard level of 22 bits (see `Number
-formats and multipliers`_), which has not been synthesized. It replaces the
-21-bit negation and zero test of the guard with one 22-bit constant adder, and
-each of the three guard tests gains one AND gate on its carry out.
+formats and multipliers`_). It replaces the 21-bit negation and zero test of
+the guard with one 22-bit constant adder, and each of the three guard tests
+gains one AND gate on its carry out. With it the synthesis step of ``make pnr
+PNR_UNITS=eqr_discriminator`` gives 30,022 cells.
 
 Each change was measured with the same run under its own variant name:
 
@@ -1174,7 +1179,7 @@ the size it was laid out at. You can lay out a subset by naming it in
      - 7
 
 The four datapath units are laid out at one tone because their size grows
-with the tone count, and even at one tone ``make synth SYN_VARIANT=eqr_demod
+with the tone count, and even at one tone ``make synth SYN_VARIANT=t1_split
 EQR_TOP=eqr_demod EQR_NUM_TONES=1`` gives 84,354 cells for the demodulator.
 
 Every unit except the host gets a square die

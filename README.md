@@ -77,7 +77,7 @@ make lint test elab
 | Target | What it runs |
 | --- | --- |
 | `make lint` | the Verible format check of every RTL file, and Verilator `-Wall` and slang on the default build and each range end |
-| `make test` | the model's known-answer test, the NCO, integrator and sequencer unit tests, and the top-level suite on the default build (with coverage) and each range end, side by side |
+| `make test` | the model's known-answer test, the NCO, integrator and sequencer unit tests, and the top-level suite on the default build (with coverage) and each range end, one after the other, each with `JOBS` jobs |
 | `make elab` | Yosys elaboration of each build, rejecting latches, loops, undriven and multiply driven nets |
 | `make coverage` | line, branch and cover-point coverage, read from the default build's run of `make test` |
 | `make formal` | SymbiYosys proofs at small sizes |
@@ -93,9 +93,11 @@ every unit that `eqr_top` instantiates, each from the one `syn/config.mk` and
 laid out at one tone and the sequencer, host, stream and link at the default
 build size, as `syn/units.mk` sets. `PNR_UNITS` can name a subset.
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
-Yices and Bitwuzla, GCC, Python 3 with NumPy and, for `synth` and `pnr`, the OpenROAD flow
-scripts with the IHP SG13G2 PDK.
+The tools are Verilator 5, Verible, slang, Yosys with `read_slang`,
+SymbiYosys with Yices and Bitwuzla, GCC, Python 3 with NumPy and, for `synth`
+and `pnr`, the OpenROAD flow scripts with the IHP SG13G2 PDK. `make
+netlist-test` also needs Icarus Verilog, and the equivalence check of a mutant
+(`scripts/mutants.py equiv`) needs EQY.
 
 ## Measured results
 
@@ -119,7 +121,7 @@ scripts with the IHP SG13G2 PDK.
 | Peer frames from J - 4 to J + 6 + D around a timebase jump, port delays 7 and 7, 0 and 0, 1 and 6, and a WAIT on a peer at delay 7 | model and design agree | agree | `make tb-test` (`link_delay_jump_max`, `link_delay_jump_zero`, `link_delay_jump_skew`, `link_delay_earliest`, `link_delay_aborted_send`, `link_delay_write`) |
 | STATUS and IRQ_STATUS reads on every access after START, STOP, SWAP and a W1C | as the specification's read timing | as specified | `make tb-test` (`status_read_timing`) |
 | Demodulator (NCO and mixer), one tone | at most 70,000 cells per tone | 84,354 cells (89,950 before the slope format, 134,159 before the area work), setup +2.215 ns slow and +2.378 ns fast before placement with the unit port budgets, missed | `make synth SYN_VARIANT=t1_split EQR_TOP=eqr_demod EQR_NUM_TONES=1` |
-| Discriminator, one tone | at most 20,000 cells per tone | 29,571 cells on the RTL before the rounding allowance of GUARD (43,868 before the area work), setup +1.068 ns slow and +4.833 ns fast before placement with 5 ns on every port, missed | `make synth SYN_VARIANT=t1_eqr_discriminator EQR_TOP=eqr_discriminator EQR_NUM_TONES=1` |
+| Discriminator, one tone | at most 20,000 cells per tone | 30,022 cells (29,571 before the rounding allowance of GUARD, 43,868 before the area work), missed | the synthesis step of `make pnr` (`PNR_UNITS=eqr_discriminator`) |
 | Timing of `eqr_link` before placement, default build, 80 MHz, with the unit port budgets and registered queue heads | no negative slack | 18,786 cells (15,240 before the head registers), setup +0.840 ns slow and +2.092 ns fast, `link_seq_head_o` +2.640 ns slow, hold -0.086 ns fast before hold repair | `make synth SYN_VARIANT=link EQR_TOP=eqr_link` |
 | Full default build synthesized | at most 1,000,000 cells | 1,198,847 cells and 23 SRAM macros on the RTL before the three fixes of the sequencer, window queue and GUARD, not run since (demodulator 657,032, discriminator 236,117, integrator 126,937, front 79,659), 35 minutes, missed | `make synth` |
 | Timing of the full build before placement, 80 MHz | no negative setup slack at either corner | on the RTL before the three fixes, setup +1.516 ns slow (front correction products) and +5.719 ns fast, 0 failing endpoints, hold -0.728 ns slow and -0.273 ns fast before hold repair | `make synth` |
@@ -148,23 +150,23 @@ this list, and no scenario is listed as known failing.
   EQR_TOP=eqr_demod EQR_NUM_TONES=1`), down from 134,159: mixer products
   35,084, NCO tables 13,712, NCO slope correction 12,764, stage-6 sums
   8,721, NCO phase 7,391, quadrant and pre-adds 4,492. The discriminator is
-  29,571 cells against 20,000 per tone (`make synth
-  SYN_VARIANT=t1_eqr_discriminator EQR_TOP=eqr_discriminator
-  EQR_NUM_TONES=1`), down from 43,868, of which its products take about
-  24,000. The breakdowns are in the microarchitecture document, sections
-  Demodulator area and Discriminator area. The narrower NCO slope format is
-  now in the specification, the model and the RTL. A discriminator
+  30,022 cells against 20,000 per tone (the synthesis step of `make pnr
+  PNR_UNITS=eqr_discriminator`, one tone), down from 43,868, of which its
+  products take about 24,000. The breakdowns are in the microarchitecture
+  document, sections Demodulator area and Discriminator area. A discriminator
   arithmetic without the rotation stage is written up under Proposed format
   changes, estimated at about 20,600 cells (19,000 with 14-bit
   coefficients). Its first review found one medium and six low faults,
   which the text answers. A second review found three medium and three low
   faults in the conversion of a present calibration and in the register
   map, which it does not answer yet, and the proposal is not implemented.
-- The full default build (`make synth`) is 1,198,847 cells against the
+- The full default build (`make synth`) was 1,198,847 cells against the
   architecture's budget of 1,000,000, because the demodulator and the
-  discriminator are over theirs. Its setup slack before placement is
+  discriminator are over theirs. Its setup slack before placement was
   +1.516 ns at the slow corner and +5.719 ns at the fast corner, with no
-  failing endpoint.
+  failing endpoint. These figures are of the RTL before the fixes of the
+  joined BRANCH, the discarded COLLISION window and GUARD, and `make synth`
+  has not been run on the present RTL.
 - No unit of the present RTL has a layout that meets sign-off. The link's
   (`make pnr PNR_UNITS=eqr_link`, default build) routed with no DRC
   violation and met hold, and missed setup at the slow corner by 0.070 ns
@@ -198,14 +200,6 @@ this list, and no scenario is listed as known failing.
   after global routing. The present RTL has +1.658 ns there before placement,
   as before, and has not been laid out. The specification takes LATE from
   the port timestamp of the execute cycle, so it cannot be registered.
-- The stream order check found the design sending a capture packet ahead of
-  a record whose IQ beat entered the record FIFO in the cycle before the
-  packet's last beat. The interface specification did not give the cycle, and
-  now says that a record waits from the second cycle after its IQ beat
-  enters, so such a record can follow one more capture packet. The rule was
-  written to the design's behaviour. `stream_record_first` and
-  `stream_record_edge` check it and pass at the default build and every range
-  end.
 - The testbench leaves `irq_o`, IRQ_STATUS.ERROR and the OUTLIER and GUARD
   counters unchecked after a result that the model does not follow (one with
   TIMEBASE, or one whose window read a kernel entry never written since
