@@ -17,7 +17,8 @@ Tests
      - Contents
    * - ``make model-test``
      - Known-answer checks of the reference model (CRC-8, NCO tables and
-       correction, IQ correction, early decision, discriminator, sequencer
+       correction, IQ correction, early decision, discriminator with its
+       guard and confidence levels at both ends of their fields, sequencer
        timing rules, the link's receive rules and port delays, and short
        end-to-end cases), and the model's own bit-true
        result against its ideal result over a phase sweep
@@ -64,6 +65,12 @@ z at either 18-bit limit after rounding and one past it. It also draws 400,000
 points near the boundaries, at the largest rotations and normals, and checks
 that no result without GUARD has a double-precision state other than its
 integer one.
+Its guard band cases put guard at 1, 5, 6 and 7 and at every value from
+2^21 - 7 to 2^21 - 1, where ``guard + 6`` no longer fits the 21-bit field.
+They also set the confidence levels to 0, to the guard, between the guard and
+``guard + 6``, above each other in reverse order and at 2^21 - 1, on margins
+up to 1,572,795, the largest that z at one 18-bit limit and the centre at the
+other give without clipping.
 
 The scoreboard also checks the order of records and capture packets on the
 stream. The model gives the cycles in which the two beats of each record enter
@@ -157,6 +164,39 @@ differs from the model.
        guard 0, which gives state 1 in the integer chain, while the unrounded
        s01 is negative on every even tone and gives state 0. The scenario
        works out each record's state, confidence, flags and IQ itself
+   * - ``guard_low_levels``
+     - A constant sample with Gaussian noise of 0.3 LSB at F = 0, with each
+       tone's centre on its noise-free z, so that every s lies within a few
+       units of its offset. 40 shots per phase at guard 0, 1, 5, 6 and 7, each
+       with six pairs of confidence levels: both at 0, both at the guard, at
+       ``guard + 2`` and ``guard + 4`` inside the allowance, at ``guard + 6``
+       and ``guard + 7``, at ``guard + 9`` and ``guard + 13``, and ``conf_lo``
+       at ``guard + 12`` above ``conf_hi`` at ``guard + 8``. The offsets
+       step from tone to tone and the noise spreads each tone's margins over
+       about 15 units either side, so every level has many results on both
+       sides, and at guard 0 some s cross 0 and change the state inside the
+       band. Every other phase enables early decision on the even tones, with
+       a threshold on the second-last cycle that decides about half of the
+       shots
+   * - ``guard_top_levels``
+     - The same stimulus at every guard from 2^21 - 7 to 2^21 - 1, where
+       ``guard + 6`` passes 21 bits, with margins from 0 to about 30 and near
+       2^19, and the confidence levels at 0 and at 2^21 - 1. Every full result
+       must carry GUARD and code 0, and every early result EARLY, code 3 and
+       no GUARD. Three more phases at guard 0 put both confidence levels at the
+       top of the field, or one there and the other at 0
+   * - ``guard_wide_margins``
+     - z near its 18-bit limit, the centre at the opposite limit and the
+       largest rotation and normals, so that the margins reach 2^19, 2^20 and
+       1,548,000. ``guard + 6`` and the confidence levels are placed on each
+       of them, two phases enable early decision, and guard 2^21 - 1 is
+       applied to margins near 2^20 and guard 2^21 - 7 to the largest ones
+
+The three guard scenarios print how many results the model places in each
+outcome (GUARD, no GUARD, codes 1 to 3 and EARLY), and each fails when an
+outcome that its phases aim at has fewer than 10 results. Each also counts
+the full results without GUARD whose state differs from the model's
+double-precision state, which must be 0.
 
 The release scenarios below aim at data corruption and hangs. Their expected
 values come from the model, as in every scenario, and each adds its own checks

@@ -454,6 +454,107 @@ static void test_guard_band(void) {
   check_value(out.fixed_conf, 0, "confidence 0 with GUARD");
 }
 
+/* Guard and confidence levels at the ends of their 21-bit fields */
+#define FIELD_TOP 0x1FFFFF
+#define WIDE_MARGIN 1572795
+
+struct extreme_case {
+  int wide;
+  int guard, conf_lo, conf_hi;
+  int e01, e02, e12;
+  int state, conf, guarded;
+  const char *what;
+};
+
+static const struct extreme_case extreme_cases[] = {
+    {0, 1, 20, 40, -6, -100, 0, 0, 0, 1, "guard 1, margin 6"},
+    {0, 1, 20, 40, -7, -100, 0, 0, 1, 0, "guard 1, margin 7"},
+    {0, 5, 20, 40, -10, -100, 0, 0, 0, 1, "guard 5, margin 10"},
+    {0, 5, 20, 40, -11, -100, 0, 0, 1, 0, "guard 5, margin 11"},
+    {0, 6, 20, 40, 100, 0, -11, 1, 0, 1, "guard 6, state 1 at margin 11"},
+    {0, 6, 20, 40, 100, 0, -12, 1, 1, 0, "guard 6, state 1 at margin 12"},
+    {0, 7, 20, 40, 0, 12, 100, 2, 0, 1, "guard 7, leakage at margin 12"},
+    {0, 7, 20, 40, 0, 13, 100, 2, 1, 0, "guard 7, leakage at margin 13"},
+    {0, FIELD_TOP - 6, 0, 0, -6, -100, 0, 0, 0, 1, "guard 2^21 - 7, margin 6"},
+    {0, FIELD_TOP - 6, 0, 0, -524288, -524288, 0, 0, 0, 1, "guard 2^21 - 7, margin 2^19"},
+    {0, FIELD_TOP - 5, 0, 0, -6, -100, 0, 0, 0, 1, "guard 2^21 - 6, margin 6"},
+    {0, FIELD_TOP - 5, 0, 0, -524288, -524288, 0, 0, 0, 1, "guard 2^21 - 6, margin 2^19"},
+    {0, FIELD_TOP, 0, 0, -5, -100, 0, 0, 0, 1, "guard 2^21 - 1, margin 5"},
+    {0, FIELD_TOP, 0, 0, -6, -100, 0, 0, 0, 1, "guard 2^21 - 1, margin 6"},
+    {0, FIELD_TOP, 0, 0, 100, 0, -524288, 1, 0, 1, "guard 2^21 - 1, state 1 at margin 2^19"},
+    {0, FIELD_TOP, 0, 0, 10, -10, 10, 3, 0, 1, "guard 2^21 - 1, NONE"},
+    {1, FIELD_TOP, 0, 0, 0, 524287, 524287, 2, 0, 1, "guard 2^21 - 1, largest margin"},
+    {1, WIDE_MARGIN - 5, 0, 0, 0, 524287, 524287, 2, 0, 1, "guard 5 below the largest margin"},
+    {1, WIDE_MARGIN - 6, WIDE_MARGIN, WIDE_MARGIN, 0, 524287, 524287, 2, 3, 0, "largest margin at conf_hi"},
+    {1, WIDE_MARGIN - 6, WIDE_MARGIN, WIDE_MARGIN + 1, 0, 524287, 524287, 2, 2, 0, "largest margin at conf_lo"},
+    {1, WIDE_MARGIN - 6, WIDE_MARGIN + 1, WIDE_MARGIN + 1, 0, 524287, 524287, 2, 1, 0,
+     "largest margin below conf_lo"},
+    {0, 0, 0, 0, -6, -100, 0, 0, 3, 0, "conf_lo and conf_hi 0, margin 6"},
+    {0, 5, 5, 5, -10, -100, 0, 0, 0, 1, "conf levels at guard 5, margin 10"},
+    {0, 5, 5, 5, -11, -100, 0, 0, 3, 0, "conf levels at guard 5, margin 11"},
+    {0, 5, 7, 9, -11, -100, 0, 0, 3, 0, "conf levels inside the allowance, margin 11"},
+    {0, 5, 8, 12, -11, -100, 0, 0, 2, 0, "conf_lo inside the allowance, margin 11"},
+    {0, 5, 8, 12, -12, -100, 0, 0, 3, 0, "conf_lo inside the allowance, margin 12"},
+    {0, 0, 30, 20, -19, -100, 0, 0, 1, 0, "conf_lo above conf_hi, margin 19"},
+    {0, 0, 30, 20, -20, -100, 0, 0, 3, 0, "conf_lo above conf_hi, margin 20"},
+    {0, 0, 30, 20, -29, -100, 0, 0, 3, 0, "conf_lo above conf_hi, margin 29"},
+    {0, 0, FIELD_TOP, FIELD_TOP, -524288, -524288, 0, 0, 1, 0, "conf levels at the top, margin 2^19"},
+    {1, 0, FIELD_TOP, FIELD_TOP, 0, 524287, 524287, 2, 1, 0, "conf levels at the top, largest margin"},
+    {1, 0, 0, FIELD_TOP, 0, 524287, 524287, 2, 2, 0, "conf_hi at the top, largest margin"},
+    {0, 0, FIELD_TOP, 0, -7, -100, 0, 0, 3, 0, "conf_lo at the top above conf_hi 0, margin 7"},
+};
+
+static void test_guard_extremes(void) {
+  printf("discriminator: GUARD and confidence at the ends of their fields\n");
+  int count = (int)(sizeof extreme_cases / sizeof extreme_cases[0]);
+  for (int index = 0; index < count; index++) {
+    const struct extreme_case *entry = &extreme_cases[index];
+    struct tone_cal tc;
+    memset(&tc, 0, sizeof(tc));
+    int64_t s_re = 0, s_im = 0;
+
+    /* Zero sum puts every s on its offset */
+    tc.rot = 16384;
+    tc.b01 = 32767;
+    tc.b02 = 32767u << 16;
+    tc.b12 = 32767u << 16;
+
+    /* Set z and the centre at opposite 18-bit limits: u = v = 524270 and s02 = s12 = 1048508 + e */
+    if (entry->wide) {
+      s_re = 131071;
+      s_im = 131071;
+      tc.centre_i = (uint32_t)(-131072) & 0x3FFFF;
+      tc.centre_q = (uint32_t)(-131072) & 0x3FFFF;
+      tc.rot = 32767;
+      tc.b01 = 0;
+      tc.b02 = 32767u | 32767u << 16;
+      tc.b12 = 32767u | 32767u << 16;
+    }
+    tc.e01 = (uint32_t)entry->e01 & 0xFFFFF;
+    tc.e02 = (uint32_t)entry->e02 & 0xFFFFF;
+    tc.e12 = (uint32_t)entry->e12 & 0xFFFFF;
+    tc.guard = (uint32_t)entry->guard;
+    tc.conf_lo = (uint32_t)entry->conf_lo;
+    tc.conf_hi = (uint32_t)entry->conf_hi;
+    tc.radius2_lo = 0xFFFFFFFFu;
+    tc.radius2_hi = 0xFF;
+    struct disc_cal dc;
+    struct disc_out out;
+    eqr_disc_decode(&tc, &dc);
+    eqr_discriminate(&dc, s_re, s_im, &out);
+    char text[120];
+    snprintf(text, sizeof text, "%s: state", entry->what);
+    check_value(out.fixed_state, entry->state, text);
+    snprintf(text, sizeof text, "%s: confidence", entry->what);
+    check_value(out.fixed_conf, entry->conf, text);
+    snprintf(text, sizeof text, "%s: GUARD", entry->what);
+    check_value((out.fixed_flags & FLAG_GUARD) != 0, entry->guarded, text);
+    snprintf(text, sizeof text, "%s: no other flag", entry->what);
+    check_value(out.fixed_flags & ~(unsigned)FLAG_GUARD, 0, text);
+    if (entry->wide) check_value(out.fixed_margin, WIDE_MARGIN, "largest margin from the limits of z");
+  }
+}
+
 /* Random points near the boundaries at the largest rotation and normals */
 static uint64_t sweep_state = 0x2545F4914F6CDD1Dull;
 
@@ -2326,6 +2427,7 @@ int main(void) {
   test_radius_rounding();
   test_z_clip();
   test_guard_band();
+  test_guard_extremes();
   test_rounding_allowance();
   test_early();
   test_feedback(0);
