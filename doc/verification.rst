@@ -194,9 +194,10 @@ differs from the model.
 
 The three guard scenarios print how many results the model places in each
 outcome (GUARD, no GUARD, codes 1 to 3 and EARLY), and each fails when an
-outcome that its phases aim at has fewer than 10 results. Each also counts
-the full results without GUARD whose state differs from the model's
-double-precision state, which must be 0.
+outcome that its phases aim at has fewer than 10 results, or when a result
+is SATURATED or OUTLIER, which the placement avoids. Each also counts the full
+results without GUARD whose state differs from the model's double-precision
+state, which must be 0.
 
 The release scenarios below aim at data corruption and hangs. Their expected
 values come from the model, as in every scenario, and each adds its own checks

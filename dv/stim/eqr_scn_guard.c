@@ -274,7 +274,7 @@ static void level_finish(void) {
                                    (uint64_t)(EQR_FLAG_GUARD | EQR_FLAG_EARLY) << EQR_REC_FLAGS_SHIFT;
   long reached[OUTCOMES] = {0};
   long exact_differs = 0, guard_missing = 0, guard_extra = 0, conf_differs = 0, state_differs = 0;
-  long unchecked = 0, full = 0, early = 0, open = 0;
+  long unchecked = 0, full = 0, early = 0, open = 0, clipped = 0, top_open = 0;
 
   for (int index = 0; index < seen_record_count(); index++) {
     const struct seen_record *record = seen_record_at(index);
@@ -314,8 +314,8 @@ static void level_finish(void) {
       open++;
       exact_differs += seen_state != model_state;
     }
-    if (entry->guard > FIELD_TOP - LEVEL_ALLOWANCE - 1 && !(model_flags & EQR_FLAG_EARLY))
-      checkf(model_flags & EQR_FLAG_GUARD, "shot %u: the model gives GUARD at guard %d", shot, entry->guard);
+    top_open += entry->guard > FIELD_TOP - LEVEL_ALLOWANCE - 1 && !(model_flags & (EQR_FLAG_GUARD | EQR_FLAG_EARLY));
+    clipped += (model_flags & (EQR_FLAG_SATURATED | EQR_FLAG_OUTLIER)) != 0;
   }
 
   /* Check that the stimulus reached every outcome the phases ask for */
@@ -339,6 +339,8 @@ static void level_finish(void) {
   checkf(conf_differs == 0, "%ld confidence codes differ from the model", conf_differs);
   checkf(state_differs == 0, "%ld states differ from the model", state_differs);
   checkf(unchecked == 0, "%ld records whose state, confidence or flags the model does not follow", unchecked);
+  checkf(top_open == 0, "%ld full results without GUARD in the model at guard 2^21 - 7 or above", top_open);
+  checkf(clipped == 0, "%ld results SATURATED or OUTLIER in the model, where the plan has none", clipped);
 }
 
 /* Guards 0, 1, 5, 6 and 7, each with six pairs of confidence levels */
