@@ -79,6 +79,7 @@ include dv/model/model.mk
 include dv/unit/nco/nco.mk
 include dv/unit/seq/seq.mk
 include dv/unit/integ/integ.mk
+include dv/unit/window/window.mk
 include dv/tb.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
@@ -91,7 +92,7 @@ include dv/netlist/netlist.mk
 test: unit-test $(if $(filter 8_256_7,$(NUM_TONES)_$(MAX_WINDOW)_$(NUM_PEERS)),tb-suite,tb-test) tb-test-ends
 
 unit-test:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget model-test nco-test integ-test seq-test
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget model-test nco-test integ-test seq-test window-test
 
 # Mutants of the units whose tests run in CI, each copy built with two jobs
 MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))

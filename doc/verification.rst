@@ -36,6 +36,12 @@ Tests
        WAIT and BRANCH timing for every completion delay, RTIME, the timeout
        path, result slots, policies and repeat limits at every completion
        delay on a tone and on a peer, the trigger queue and aborts
+   * - ``make window-test``
+     - Window queue alone, driven cycle by cycle against cycles worked out
+       from the interface specification: windows discarded by a flush in each
+       arm stage and in the queue, a flush and a jump in one cycle, COLLISION
+       windows whose triggers left or were discarded, and windows armed after
+       a flush that keeps a window
    * - ``make tb-test``
      - Top-level scenarios on fixed seeds, from random initial state, with the
        bound checkers' assertions on. The stimulus and the initial state share

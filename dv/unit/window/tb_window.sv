@@ -1,0 +1,323 @@
+// Window queue flush testbench
+
+module tb_window;
+  import eqr_pkg::*;
+
+  localparam int CAUSE_COLLISION = 1;
+  localparam int CAUSE_ABORTED = 2;
+  localparam int CAUSE_TIMEBASE = 4;
+  localparam int ANY_CYCLE = -1;
+  localparam int CASE_CYCLES = 300;
+
+  typedef struct {
+    int at;
+    int trigger;
+    int offset;
+    int length;
+    int shot;
+  } arm_t;
+
+  typedef struct {
+    int cycle;
+    int shot;
+    int cause;
+  } event_t;
+
+  logic clk;
+  logic rst_n = 1'b0;
+  logic [DELAY_W-1:0] delay_cycles = '0;
+  logic [1:0] delay_samples = '0;
+  win_desc_t win = '0;
+  logic win_valid = 1'b0;
+  logic win_ready;
+  logic left_valid = 1'b0;
+  logic [SHOT_W-1:0] left_shot = '0;
+  logic flush = 1'b0;
+  logic [TS_W-1:0] ts_s1 = '0;
+  logic jump_s1 = 1'b0;
+  logic jump_s2 = 1'b0;
+  acq_ctrl_t ctrl_s1;
+  cap_group_t cap_lo_s1;
+  cap_group_t cap_hi_s1;
+  null_evt_t null_event;
+  logic collision;
+  logic busy;
+
+  eqr_acq_window u_window (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cfg_delay_cycles_i       (delay_cycles),
+      .cfg_delay_samples_i      (delay_samples),
+      .seq_acq_win_i            (win),
+      .seq_acq_win_valid_i      (win_valid),
+      .acq_seq_win_ready_o      (win_ready),
+      .seq_acq_trig_left_valid_i(left_valid),
+      .seq_acq_trig_left_shot_i (left_shot),
+      .seq_acq_flush_i          (flush),
+      .live_s1_i                (1'b1),
+      .ts_s1_i                  (ts_s1),
+      .tb_jump_s1_i             (jump_s1),
+      .tb_jump_s2_i             (jump_s2),
+      .win_ctrl_s1_o            (ctrl_s1),
+      .win_cap_lo_s1_o          (cap_lo_s1),
+      .win_cap_hi_s1_o          (cap_hi_s1),
+      .acq_null_o               (null_event),
+      .win_collision_o          (collision),
+      .win_busy_o               (busy)
+  );
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Case plan and what it produced
+  arm_t arms[$];
+  int left_at[$];
+  int left_shots[$];
+  int flush_at[$];
+  int jump_at[$];
+  event_t nulls[$];
+  event_t opens[$];
+  int checks = 0;
+  int failures = 0;
+  int case_start_failures = 0;
+  string case_name;
+
+  function automatic bit listed(int list[$], int value);
+    foreach (list[i]) if (list[i] == value) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic fail(string what);
+    failures++;
+    $display("window-test: FAIL %s: %s", case_name, what);
+  endtask
+
+  task automatic begin_case(string name, int cycles, int samples);
+    case_name = name;
+    case_start_failures = failures;
+    $display("window-test: running %s", name);
+    arms.delete();
+    left_at.delete();
+    left_shots.delete();
+    flush_at.delete();
+    jump_at.delete();
+    nulls.delete();
+    opens.delete();
+    delay_cycles  = DELAY_W'(cycles);
+    delay_samples = 2'(samples);
+  endtask
+
+  // Drive the plan, with the stage-1 timestamp equal to the cycle number
+  task automatic run_case();
+    rst_n     = 1'b0;
+    win_valid = 1'b0;
+    flush     = 1'b0;
+    jump_s1   = 1'b0;
+    jump_s2   = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    for (int cycle = 1; cycle <= CASE_CYCLES; cycle++) begin
+      ts_s1 = TS_W'(cycle);
+      win_valid = 1'b0;
+      foreach (arms[i]) begin
+        if (arms[i].at == cycle) begin
+          win_valid     = 1'b1;
+          win           = '0;
+          win.time_ts   = TS_W'(arms[i].trigger);
+          win.offset    = 2'(arms[i].offset);
+          win.length    = LEN_W'(arms[i].length);
+          win.tag.shot  = SHOT_W'(arms[i].shot);
+          win.tag.tones = MAX_TONES'(1);
+        end
+      end
+      left_valid = 1'b0;
+      foreach (left_at[i]) begin
+        if (left_at[i] == cycle) begin
+          left_valid = 1'b1;
+          left_shot  = SHOT_W'(left_shots[i]);
+        end
+      end
+      flush   = listed(flush_at, cycle);
+      jump_s2 = jump_s1;
+      jump_s1 = listed(jump_at, cycle);
+
+      // Log null events and window openings of this cycle
+      #1;
+      if (win_valid && !win_ready) fail($sformatf("arm in cycle %0d refused", cycle));
+      if (null_event.valid) begin
+        nulls.push_back('{cycle, int'(null_event.tag.shot), int'(null_event.cause)});
+      end
+      if (ctrl_s1.meta.valid && ctrl_s1.meta.first) begin
+        opens.push_back('{cycle, int'(ctrl_s1.meta.tag.shot), 0});
+      end
+      if (cap_hi_s1.valid && cap_hi_s1.first) begin
+        opens.push_back('{cycle, int'(cap_hi_s1.shot), 0});
+      end
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic expect_null(int shot, int cause, int cycle);
+    int found = -1;
+    checks++;
+    foreach (nulls[i]) begin
+      if (nulls[i].shot == shot) begin
+        if (found >= 0) fail($sformatf("shot %0d retired twice", shot));
+        found = i;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("shot %0d never retired", shot));
+    end else if (nulls[found].cause != cause) begin
+      fail($sformatf(
+           "shot %0d retired with cause %03b, expected %03b", shot, nulls[found].cause, cause));
+    end else if (cycle != ANY_CYCLE && nulls[found].cycle != cycle) begin
+      fail($sformatf(
+           "shot %0d null event in cycle %0d, expected %0d", shot, nulls[found].cycle, cycle));
+    end
+  endtask
+
+  task automatic expect_open(int shot, int cycle);
+    int found = -1;
+    checks++;
+    foreach (opens[i]) if (opens[i].shot == shot) found = i;
+    if (found < 0) fail($sformatf("shot %0d never opened", shot));
+    else if (opens[found].cycle != cycle) begin
+      fail($sformatf("shot %0d opened in cycle %0d, expected %0d", shot, opens[found].cycle, cycle
+           ));
+    end
+    foreach (nulls[i]) begin
+      if (nulls[i].shot == shot) fail($sformatf("shot %0d also retired as null", shot));
+    end
+  endtask
+
+  task automatic end_case();
+    if (failures == case_start_failures) $display("window-test: %s passed", case_name);
+  endtask
+
+  initial begin
+    // A discard makes A ABORTED and C, judged COLLISION, null at once. Each leaves in its turn
+    // from the cycle after the flush, and its null event follows a cycle later. W then opens on
+    // its first sample, because neither null window sets an end.
+    begin_case("A and COLLISION C queued at the flush", 0, 0);
+    arms.push_back('{10, 2000, 0, 256, 1});
+    arms.push_back('{11, 2128, 0, 32, 2});
+    flush_at.push_back(14);
+    arms.push_back('{40, 100, 0, 32, 3});
+    run_case();
+    expect_null(1, CAUSE_ABORTED, 16);
+    expect_null(2, CAUSE_COLLISION, 17);
+    expect_open(3, 100);
+    end_case();
+
+    begin_case("A in the second arm stage and C in the first at the flush", 0, 0);
+    arms.push_back('{10, 2000, 0, 256, 1});
+    arms.push_back('{11, 2128, 0, 32, 2});
+    flush_at.push_back(12);
+    arms.push_back('{40, 100, 0, 32, 3});
+    run_case();
+    expect_null(1, CAUSE_ABORTED, 14);
+    expect_null(2, CAUSE_COLLISION, 15);
+    expect_open(3, 100);
+    end_case();
+
+    begin_case("C in the second arm stage at the flush", 0, 0);
+    arms.push_back('{10, 2000, 0, 256, 1});
+    arms.push_back('{11, 2128, 0, 32, 2});
+    flush_at.push_back(13);
+    arms.push_back('{40, 100, 0, 32, 3});
+    run_case();
+    expect_null(1, CAUSE_ABORTED, 15);
+    expect_null(2, CAUSE_COLLISION, 16);
+    expect_open(3, 100);
+    end_case();
+
+    // A jump wins over the discard, and C keeps its cause
+    begin_case("jump and flush in one cycle", 0, 0);
+    arms.push_back('{10, 2000, 0, 256, 1});
+    arms.push_back('{11, 2128, 0, 32, 2});
+    flush_at.push_back(14);
+    jump_at.push_back(14);
+    arms.push_back('{40, 100, 0, 32, 3});
+    run_case();
+    expect_null(1, CAUSE_TIMEBASE, ANY_CYCLE);
+    expect_null(2, CAUSE_COLLISION, ANY_CYCLE);
+    expect_open(3, 100);
+    end_case();
+
+    // C's trigger left before the flush, so C keeps its entry up to its first sample
+    begin_case("COLLISION C whose trigger left before the flush", 0, 0);
+    arms.push_back('{10, 60, 0, 32, 1});
+    arms.push_back('{11, 70, 0, 32, 2});
+    left_at.push_back(20);
+    left_shots.push_back(2);
+    flush_at.push_back(25);
+    arms.push_back('{30, 100, 0, 32, 3});
+    run_case();
+    expect_null(1, CAUSE_ABORTED, 27);
+    expect_null(2, CAUSE_COLLISION, 71);
+    expect_open(3, 100);
+    end_case();
+
+    // H's trigger left and H opens later. C shares the ADC cycle of H's first sample, so the two
+    // leave together when H opens.
+    begin_case("kept H and discarded COLLISION C in one ADC cycle", 20, 1);
+    arms.push_back('{10, 100, 3, 32, 1});
+    arms.push_back('{11, 101, 0, 32, 2});
+    left_at.push_back(100);
+    left_shots.push_back(1);
+    flush_at.push_back(101);
+    run_case();
+    expect_open(1, 121);
+    expect_null(2, CAUSE_COLLISION, 122);
+    end_case();
+
+    begin_case("COLLISION head due in the flush cycle", 0, 0);
+    arms.push_back('{10, 40, 0, 32, 1});
+    arms.push_back('{11, 50, 0, 32, 2});
+    left_at.push_back(39);
+    left_shots.push_back(1);
+    flush_at.push_back(50);
+    run_case();
+    expect_open(1, 40);
+    expect_null(2, CAUSE_COLLISION, 51);
+    end_case();
+
+    // The flush keeps H, so W inside H collides with it
+    begin_case("window armed after a flush that keeps H collides with H", 0, 0);
+    arms.push_back('{10, 100, 0, 32, 1});
+    left_at.push_back(30);
+    left_shots.push_back(1);
+    flush_at.push_back(31);
+    arms.push_back('{40, 110, 0, 32, 2});
+    run_case();
+    expect_open(1, 100);
+    expect_null(2, CAUSE_COLLISION, 111);
+    end_case();
+
+    // C never leaves ahead of H, and its end never counts, so W right after H opens
+    begin_case("discarded COLLISION C behind kept H, W back to back after H", 0, 0);
+    arms.push_back('{10, 100, 0, 32, 1});
+    arms.push_back('{11, 120, 0, 32, 2});
+    left_at.push_back(98);
+    left_shots.push_back(1);
+    flush_at.push_back(99);
+    arms.push_back('{105, 132, 0, 32, 3});
+    run_case();
+    expect_open(1, 100);
+    expect_null(2, CAUSE_COLLISION, 102);
+    expect_open(3, 132);
+    end_case();
+
+    $display("window-test: %0d checks, %0d failed", checks, failures);
+    if (failures == 0) $display("window-test: PASSED");
+    else $display("window-test: FAILED");
+    $finish;
+  end
+
+endmodule
