@@ -974,7 +974,7 @@ findings, and each names the change and the run that covers it.
        leaves with the discarded windows.
      - ``tb:collision_discard_late``, ``tb:collision_discard_program``,
        ``tb:collision_discard_stop``, ``tb:collision_discard_order``,
-       ``tb:window_flush_discard``, ``make window-equiv``
+       ``tb:window_flush_discard``, ``make window-equiv``, ``window-test``
    * - T9
      - With GUARD below 6 a full result outside the guard band got a state
        other than the exact computation's, with no flag. With GUARD 0,
@@ -984,7 +984,8 @@ findings, and each names the change and the run that covers it.
      - high
      - GUARD is set below ``guard + 6``, the rounding allowance, and GUARD
        gives confidence 0 (see `Review of the guard rule`_).
-     - ``tb:guard_edge``, ``integ-test``, ``model-test``
+     - ``tb:guard_edge``, ``tb:guard_low_levels``, ``tb:guard_top_levels``,
+       ``tb:guard_wide_margins``, ``integ-test``, ``model-test``
    * - T10
      - The reference model compared the state only where the model margin
        was at least the guard plus a rounding tolerance of up to 5.5, so the
@@ -1004,3 +1005,14 @@ findings, and each names the change and the run that covers it.
        sizes of ``syn/units.mk``, and ``make netlist-test`` fails for any
        unit without a netlist test.
      - ``make netlist-test``
+   * - T12
+     - The Readout windows section had two windows of one ADC cycle leave
+       together when one of them opens, and also had a discarded COLLISION
+       window leave with the discarded windows. For a discarded COLLISION
+       window behind a kept window of the same ADC cycle the two rules give
+       cycles one apart. The design and the model leave it as a null head,
+       in the cycle after the kept window opens.
+     - low
+     - The pair rule excludes a window discarded by then, which leaves as a
+       null window at the head does.
+     - ``window-test``

@@ -542,7 +542,8 @@ leaves before a window armed ahead of it. Any other window that is already null
 when it reaches the head of the queue leaves in the first cycle in which it is
 at the head, and that is 3 cycles after its MEASURE at the earliest. Two
 windows whose first samples are in one ADC cycle leave together when one of
-them opens. When neither opens, the window armed first leaves in F + 1 and the
+them opens, unless the other has been discarded by then. A discarded window
+leaves as a null window at the head does. When neither opens, the window armed first leaves in F + 1 and the
 other in F + 2, so a null window behind such a pair whose first sample is in
 F + 1 leaves in F + 3. A window that retires as a null window has its null
 result in the result slots, and at the record builder, in the cycle after it

@@ -264,8 +264,8 @@ module tb_window;
     expect_open(3, 100);
     end_case();
 
-    // H's trigger left and H opens later. C shares the ADC cycle of H's first sample, so the two
-    // leave together when H opens.
+    // H's trigger left and H opens later. C shares the ADC cycle of H's first sample, but the flush
+    // has made it null, so it leaves as a null head in the cycle after H.
     begin_case("kept H and discarded COLLISION C in one ADC cycle", 20, 1);
     arms.push_back('{10, 100, 3, 32, 1});
     arms.push_back('{11, 101, 0, 32, 2});
@@ -274,7 +274,7 @@ module tb_window;
     flush_at.push_back(101);
     run_case();
     expect_open(1, 121);
-    expect_null(2, CAUSE_COLLISION, 122);
+    expect_null(2, CAUSE_COLLISION, 123);
     end_case();
 
     begin_case("COLLISION head due in the flush cycle", 0, 0);

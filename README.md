@@ -206,13 +206,6 @@ this list, and no scenario is listed as known failing.
   power-up), until software clears them. The capture scenarios write no
   kernel, so `irq_o` is unchecked in most of their cycles (verification
   document, section Known weaknesses).
-- `make window-test` fails one of its nine cases. A COLLISION window whose
-  trigger an abort discards, and whose first sample is in the ADC cycle of the
-  first sample of a window ahead of it whose trigger had left, leaves the
-  window queue one cycle after that window opens. The interface specification,
-  section Readout windows, has two windows of one ADC cycle leave together
-  when one of them opens. The model follows the design, so either the rule or
-  the window queue must change.
 - The front's netlist from its stopped layout counts OVERRANGE and GAP one
   cycle late (4 of 8,371 checks of `make netlist-test`). The RTL was fixed
   after that layout started, and the netlist of `make synth
