@@ -1310,10 +1310,8 @@ the clock reaches without passing another macro would remove the cause, and
 it has not been tried.
 
 The layout runs of the present RTL and its recent forms are listed below
-with their wall time. Every run shared an 8-core machine with other builds.
-The first two in the table ran side by side with four cores each and with
-testbench builds and unit syntheses beside them, and the next two with a CI
-run pinned to two of the cores.
+with their wall time, newest first. Every run shared an 8-core machine with
+other builds and ran with four cores, two runs at a time.
 
 .. list-table::
    :header-rows: 1
@@ -1322,6 +1320,43 @@ run pinned to two of the cores.
      - RTL
      - Wall time
      - Outcome
+   * - ``eqr_host``, default build
+     - present RTL, half of each layer held back in global routing
+     - over 1 h, cut off
+     - Global routing left setup -0.493 ns at the slow corner on the
+       ``cfg_nco_o`` outputs. Detailed routing went from 20,682 violations
+       after its first pass through 4,634, 3,773 and 87 to none in about
+       22 minutes, and the run was in its detailed routing after antenna
+       repair when the machine was shut down. Its reports were lost with it,
+       so its sign-off timing is not known.
+   * - ``eqr_integrator``, one tone
+     - present RTL, placement density 0.40, a fifth of each layer held back
+     - 40 min, stopped
+     - After global routing setup -0.089 ns at the slow corner. Detailed
+       routing went from 13,417 violations through 7,819 to 7,206 in its
+       first three passes, mostly Metal2 spacing faults and shorts, and the
+       run was stopped.
+   * - ``eqr_integrator``, one tone
+     - present RTL, with half or 30% of each layer held back
+     - a few minutes each, failed
+     - With half of each layer held back global routing stopped with 789
+       overflowing edges, 617 of them on Metal2 (GRT-0116). With 30% and
+       overflow left to detailed routing, the incremental global routing of
+       the repair after global routing stopped (GRT-0232).
+   * - ``eqr_integrator``, one tone
+     - present RTL, the platform's layer adjustment
+     - 51 min, stopped
+     - Global routing had no overflow, with Metal2 and Metal3 at about 20%
+       and Metal4 and Metal5 at 2%, and left setup -0.008 ns at the slow
+       corner on ``product_re_s7`` and hold met. Detailed routing went from
+       9,224 violations to 8,466 (Metal2 spacing 4,911, shorts 3,254), and
+       the run was stopped.
+   * - ``eqr_host``, default build
+     - present RTL, the 2,200 um die, the platform's layer adjustment
+     - 1 h 06 min, stopped
+     - Global routing left setup -0.726 ns on ``cfg_nco_o``. The first
+       detailed routing pass ended with 48,521 violations (Metal2 shorts
+       22,453, spacing 16,200), and the run was stopped in the second.
    * - ``eqr_link``, default build
      - present RTL, with the registered queue heads and the 20 um core margin
      - 2 h 28 min, completed
