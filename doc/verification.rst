@@ -82,7 +82,8 @@ the read timing of IRQ_STATUS and IRQ_ENABLE. Every counter increment and
 interrupt source is predicted in its exact cycle, and so are STATUS.busy and
 the cycle of a swap, also when the swap waits for windows in flight. Each
 scenario prints in how many cycles ``irq_o`` was checked and in how many it
-was left unchecked (see `Known weaknesses`_).
+was left unchecked (see `Known weaknesses`_). A scenario can set a limit on
+the unchecked cycles, and it fails above that limit.
 
 Mutants
 -------
@@ -318,6 +319,32 @@ on record order, counters or program outcome.
        ORDER abort or a host stop 8, 20 and 35 cycles after the first TREF,
        and each of its follow-up programs. The flush at 8 comes before the
        real window's trigger, which it discards as well
+   * - ``window_flush_first_abort``, ``window_flush_first_stop``
+     - A LATE abort or a host stop with the first sample of a window 2
+       cycles before to 4 cycles after the flush cycle, at sample offsets 0
+       and 3, on cable delays of 0, 0 cycles and 3 samples, 1 cycle and 2
+       samples, 2 cycles, and 3 cycles and 1 sample. The window is alone in
+       the window queue, has a second window queued behind it, or starts
+       right after the last sample of an open window. The abort scenario
+       repeats the zero delay with a PROGRAM abort. A window whose readout
+       trigger left before the flush cycle must run, and any other must be
+       an ABORTED null window, also when its first sample comes in the cycle
+       after the flush, before the window is null in the window queue.
+       STATUS is read from 1 to 6 cycles after the flush, on odd access
+       phases in one run and even ones in the next, so that STATUS.busy
+       shows the cycle in which each null window leaves. 8 cycles after the
+       flush it must read 1 exactly when a real window counts
+   * - ``capture_calibrated``
+     - The cases of the other capture scenarios (four captured windows on
+       every sample alignment, four captures with the sink stalled, and two
+       back to back) with every kernel written. Even tones have eight times
+       the guard of the derived calibration and odd tones a quarter of its
+       ``radius2`` (tone 0 has both on a one-tone build), so that GUARD and
+       OUTLIER are frequent. IRQ_ENABLE holds ERROR and HALT, and ERROR is
+       cleared once while results arrive. The OUTLIER, GUARD and
+       CAPTURE_DROP counters and IRQ_STATUS are read while windows run. The
+       model must follow every record, the records must carry both flags,
+       and ``irq_o`` must be checked in every cycle
    * - ``stream_record_first``
      - Capture windows of 64 cycles, each followed by three short windows
        without capture that start one cycle later at each of 50 alignments,
@@ -395,21 +422,29 @@ kernel entry that was not written since power-up. Its state, confidence code
 and discriminator flags are not compared, and because the model cannot tell
 whether it counted as OUTLIER or GUARD, ``irq_o`` and IRQ_STATUS.ERROR are left
 unchecked until a W1C write clears IRQ_STATUS.ERROR, and the OUTLIER and GUARD
-counters until each is cleared. The capture scenarios (``capture_unaligned``,
-``capture_stall`` and ``capture_back_to_back``) write no kernel, so none of
+counters until each is cleared. ``capture_unaligned``, ``capture_stall``,
+``capture_back_to_back`` and ``stream_share`` write no kernel, so none of
 their records is followed and ``irq_o`` is left unchecked in most of their
-cycles.
+cycles. ``capture_calibrated`` runs the same capture cases with every kernel
+written, follows all of its records and checks ``irq_o`` in every cycle.
 
 A window whose readout trigger an abort or a host stop discards becomes null
 in the second cycle after the cycle in which the flush takes effect. Up to a
-restart this cycle shows only in when the records of the flushed shots start,
-so ``window_flush_armed`` is the only scenario that checks it, through the
-MEASURE that finds eight shots armed.
+restart this cycle shows in STATUS.busy, which ``window_flush_first_abort``
+and ``window_flush_first_stop`` read in the cycles after the flush, and in
+when the records of the flushed shots start, which ``window_flush_armed``
+checks through the MEASURE that finds eight shots armed.
 
-No scenario covers a window whose readout trigger is discarded and whose
-first sample comes in the cycle straight after the flush takes effect, before
-the window becomes null. That needs a short cable delay, and whether such a
-window can open has not been checked.
+A window whose first sample comes in the flush cycle or earlier has a
+readout trigger that left before the flush, so it is always kept. With a
+cable delay of 0 cycles, a window whose trigger is discarded can have its
+first sample in the cycle after the flush, while the window queue still
+holds it as a real window. ``window_flush_first_abort`` and
+``window_flush_first_stop`` cover this case with one and two windows queued
+and behind an open window, and the design gives an ABORTED null window in
+every run. These sweeps use LATE and PROGRAM aborts and host stops only. An
+ORDER abort discards in the same way but is not part of them, and a timebase
+jump follows its own rule (interface specification, section Timebase jumps).
 
 Coverage
 --------

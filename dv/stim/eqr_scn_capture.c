@@ -225,6 +225,161 @@ static void build_capture_back_to_back(void) {
 
 static void finish_capture(void) { check_captures(); }
 
+/* Captures with kernels and calibration written, so that the model follows every record. Even tones get a
+   wide guard and odd tones a small radius, so that GUARD and OUTLIER are frequent and irq_o follows ERROR. A
+   build with one tone gets both on tone 0. */
+#define CALIBRATED_GUARD_SCALE 8
+#define CALIBRATED_RADIUS_DIVISOR 4
+#define CALIBRATED_BURSTS 0x22u
+#define CALIBRATED_GAPS 0x104u
+#define CALIBRATED_STALLED 4
+#define CALIBRATED_READS 6
+
+static void read_error_state(void) {
+  read_reg(EQR_ERR(EQR_ERR_OUTLIER));
+  read_reg(EQR_ERR(EQR_ERR_GUARD));
+  read_reg(EQR_IRQ_STATUS);
+}
+
+static void build_capture_calibrated(void) {
+  int tones = EQR_NUM_TONES;
+  int length = MID_LENGTH;
+  int mask = all_tones(tones);
+  int period = 4 * length + 200;
+  struct profile shape = {tones, length, 0, 0, 1, 0};
+  default_stim(tones, length);
+  stim.burst_shots = CALIBRATED_BURSTS;
+  stim.gap_shots = CALIBRATED_GAPS;
+  capture_open(length);
+  configure(&shape);
+
+  /* Tighten the guard and the radius in a second swap, which leaves the tables in place */
+  note("wide guard on even tones, small radius on odd tones");
+  for (int tone = 0; tone < tones; tone++) {
+    if ((tone & 1) || tones == 1) {
+      uint64_t radius2 = cal[tone].radius2 / CALIBRATED_RADIUS_DIVISOR;
+      write_reg(EQR_RADIUS2_LO(tone), (uint32_t)radius2);
+      write_reg(EQR_RADIUS2_HI(tone), (uint32_t)(radius2 >> 32) & 0xFFu);
+    }
+    if (!(tone & 1)) write_reg(EQR_GUARD(tone), CALIBRATED_GUARD_SCALE * cal[tone].guard);
+  }
+  write_reg(EQR_CTRL, EQR_CTRL_SWAP);
+  idle(8);
+  expect_reg(EQR_STATUS, 0, EQR_STATUS_SWAP_PENDING);
+  write_reg(EQR_IRQ_STATUS, 0x3Fu);
+  write_reg(EQR_IRQ_ENABLE, EQR_IRQ_ERROR | EQR_IRQ_HALT);
+
+  /* Run four unaligned windows and read the counters while they run */
+  uint64_t program[24];
+  int pc = 0;
+  program[pc++] = ins_setref(BASE_NOW, 48);
+  for (int offset = 0; offset < 4; offset++) {
+    program[pc++] = ins_measure_capture(0, offset, 0, mask, length);
+    int wait_at = pc;
+    program[pc++] = ins_wait(0, mask, (uint32_t)(2 * period), wait_at + 2);
+    program[pc] = ins_branch(0, 0, 0, EQR_POLICY_DEFAULT, pc + 1, pc + 1);
+    pc++;
+    program[pc++] = ins_setref(BASE_TREF, (uint32_t)period);
+    capture_kept[capture_shots++] = 1;
+  }
+  program[pc++] = ins_halt();
+  load_program(program, pc);
+  write_reg(EQR_START_PC, 0);
+  note("four captured windows, first sample 1, 2, 3 and 0 modulo 4");
+  write_reg(EQR_CTRL, EQR_CTRL_START);
+  for (int read = 0; read < CALIBRATED_READS; read++) {
+    idle(period / 2);
+    read_error_state();
+
+    /* Clear ERROR while results keep coming, so that irq_o falls and rises again */
+    if (read == CALIBRATED_READS / 2) write_reg(EQR_IRQ_STATUS, EQR_IRQ_ERROR);
+  }
+  wait_halt(8 * period, EQR_STATE_HALTED);
+  drain(4 * period);
+  read_error_state();
+
+  note("OUTLIER counter cleared, HALT and ERROR cleared");
+  write_reg(EQR_ERR(EQR_ERR_OUTLIER), 1);
+  write_reg(EQR_IRQ_STATUS, EQR_IRQ_ERROR | EQR_IRQ_HALT);
+  read_error_state();
+
+  /* Stall the sink, so that all captures after the first drop */
+  uint64_t stalled[] = {
+      ins_set(1, CALIBRATED_STALLED),
+      ins_setref(BASE_NOW, 48),
+      ins_measure_capture(0, 1, 0, mask, length),
+      ins_setref(BASE_TREF, (uint32_t)(length + 100)),
+      ins_loop(1, 2),
+      ins_halt(),
+  };
+  load_program(stalled, 6);
+  sink(0);
+  note("four captures with the sink stalled");
+  write_reg(EQR_CTRL, EQR_CTRL_START);
+  idle(CALIBRATED_STALLED * (length + 100) / 2);
+  read_error_state();
+  wait_halt(10 * (length + 100) + 2000, EQR_STATE_HALTED);
+  idle(CALIBRATED_STALLED * (length + 100) + 400);
+  read_reg(EQR_ERR(EQR_ERR_CAPTURE_DROP));
+  read_error_state();
+  capture_kept[capture_shots++] = 1;
+  for (int shot = 1; shot < CALIBRATED_STALLED; shot++) capture_kept[capture_shots++] = 0;
+  sink(100);
+  drain(20000);
+
+  /* Back-to-back captures, then one after the buffer is free */
+  uint64_t paired[] = {
+      ins_setref(BASE_NOW, 48),
+      ins_measure_capture(0, 3, 0, mask, length),
+      ins_setref(BASE_TREF, (uint32_t)length),
+      ins_measure_capture(0, 3, 1, mask, length),
+      ins_setref(BASE_TREF, (uint32_t)(4 * length + 300)),
+      ins_measure_capture(0, 3, 2, mask, length),
+      ins_wait(2, mask, (uint32_t)(8 * length), 7),
+      ins_halt(),
+  };
+  load_program(paired, 8);
+  note("back-to-back captures, then one after the buffer is free");
+  run_to_halt(20 * length + 2000, EQR_STATE_HALTED);
+  drain(20000);
+  capture_kept[capture_shots++] = 1;
+  capture_kept[capture_shots++] = 0;
+  capture_kept[capture_shots++] = 1;
+  read_reg(EQR_ERR(EQR_ERR_CAPTURE_DROP));
+  read_reg(EQR_ERR(EQR_ERR_OVERRANGE));
+  read_reg(EQR_ERR(EQR_ERR_GAP));
+  read_error_state();
+  write_reg(EQR_IRQ_ENABLE, 0);
+
+  expected_records = capture_shots * tones;
+  irq_unchecked_limit = 0;
+}
+
+static void finish_capture_calibrated(void) {
+  check_captures();
+
+  /* Every real record is followed, and both error flags that raise ERROR occur */
+  int followed = 0;
+  int unknown = 0;
+  int outliers = 0;
+  int guarded = 0;
+  for (int index = 0; index < seen_record_count(); index++) {
+    const struct seen_record *entry = seen_record_at(index);
+    unsigned flags = REC_FLAGS(entry->beat0);
+    outliers += (flags & EQR_FLAG_OUTLIER) != 0;
+    guarded += (flags & EQR_FLAG_GUARD) != 0;
+    if (entry->ideal_kind == EQR_IDEAL_UNKNOWN)
+      unknown++;
+    else if (entry->ideal_kind == EQR_IDEAL_KNOWN)
+      followed++;
+  }
+  report("%d records followed by the model, %d not followed, %d with OUTLIER, %d with GUARD", followed, unknown,
+         outliers, guarded);
+  checkf(unknown == 0, "%d records the model does not follow", unknown);
+  checkf(followed == seen_record_count(), "%d of %d records followed", followed, seen_record_count());
+  checkf(outliers > 0 && guarded > 0, "OUTLIER on %d records and GUARD on %d, both wanted", outliers, guarded);
+}
+
 /* Minimum windows back to back on every tone while the sink stalls */
 static void build_stream_share(void) {
   int tones = EQR_NUM_TONES;
@@ -367,6 +522,7 @@ const struct scenario eqr_capture_scenarios[] = {
     {"capture_unaligned", build_capture_unaligned, finish_capture},
     {"capture_stall", build_capture_stall, finish_capture},
     {"capture_back_to_back", build_capture_back_to_back, finish_capture},
+    {"capture_calibrated", build_capture_calibrated, finish_capture_calibrated},
     {"stream_share", build_stream_share, finish_stream_share},
     {"stream_record_first", build_stream_record_first, finish_stream_record_first},
     {"stream_record_edge", build_stream_record_edge, finish_stream_record_edge},

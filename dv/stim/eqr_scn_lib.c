@@ -22,6 +22,8 @@ int expected_records;
 int cycle_limit;
 int latency_exact;
 int latency_expected_count;
+int irq_unchecked_limit;
+static int irq_unchecked;
 
 struct eqr_stim_config stim;
 struct tone_cal cal[EQR_STIM_TONES];
@@ -500,6 +502,8 @@ void scn_begin(const struct scenario *entry) {
   expected_records = -1;
   latency_exact = -1;
   latency_expected_count = -1;
+  irq_unchecked_limit = -1;
+  irq_unchecked = 0;
   cycle_limit = 1000000;
   current = entry;
   scenario_name = entry ? entry->name : "none";
@@ -550,6 +554,8 @@ void eqr_scn_read_result(int addr, uint32_t data, int slverr) {
   check(!slverr && ((data ^ op_current->expect) & op_current->mask) == 0, text);
 }
 
+void eqr_scn_irq_unchecked(int cycles) { irq_unchecked = cycles; }
+
 void eqr_scn_close(int records_seen, int *checks_out, int *failures_out) {
   char text[160];
 
@@ -576,6 +582,13 @@ void eqr_scn_close(int records_seen, int *checks_out, int *failures_out) {
     check(values[0] == latency_exact && values[count - 1] == latency_exact, text);
     snprintf(text, sizeof text, "feedback latency within %d cycles", LATENCY_LIMIT);
     check(values[count - 1] <= LATENCY_LIMIT, text);
+  }
+
+  /* Cycles in which the model could not predict irq_o */
+  if (irq_unchecked_limit >= 0) {
+    snprintf(text, sizeof text, "irq_o left unchecked in %d cycles, at most %d allowed", irq_unchecked,
+             irq_unchecked_limit);
+    check(irq_unchecked <= irq_unchecked_limit, text);
   }
 
   int shots, saturated, gapped, decayed;

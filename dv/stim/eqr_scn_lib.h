@@ -107,6 +107,7 @@ extern int expected_records;
 extern int cycle_limit;
 extern int latency_exact;
 extern int latency_expected_count;
+extern int irq_unchecked_limit;
 extern struct eqr_stim_config stim;
 extern struct tone_cal cal[EQR_STIM_TONES];
 
@@ -147,6 +148,8 @@ extern const struct scenario eqr_linkdelay_scenarios[];
 extern const int eqr_linkdelay_scenario_count;
 extern const struct scenario eqr_repeat_scenarios[];
 extern const int eqr_repeat_scenario_count;
+extern const struct scenario eqr_opening_scenarios[];
+extern const int eqr_opening_scenario_count;
 
 /* Checks and the op list */
 void check(int condition, const char *what);

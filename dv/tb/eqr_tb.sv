@@ -482,6 +482,7 @@ module eqr_tb;
                      board.ideal_unknown
                      ));
     eqr_model_report();
+    eqr_scn_irq_unchecked(irq_skipped);
     eqr_scn_close(board.records, scenario_checks, scenario_failures);
 
     if (bus.stream_errors != stream_errors_before)

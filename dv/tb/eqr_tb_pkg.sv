@@ -40,6 +40,7 @@ package eqr_tb_pkg;
   import "DPI-C" function string eqr_scn_name(input int index);
   import "DPI-C" function int eqr_scn_strobe();
   import "DPI-C" function int eqr_scn_cycle_limit();
+  import "DPI-C" function void eqr_scn_irq_unchecked(input int cycles);
   import "DPI-C" function void eqr_scn_close(
     input  int records_seen,
     output int checks,

@@ -209,9 +209,11 @@ this list, and no scenario is listed as known failing.
 - The testbench leaves `irq_o`, IRQ_STATUS.ERROR and the OUTLIER and GUARD
   counters unchecked after a result that the model does not follow (one with
   TIMEBASE, or one whose window read a kernel entry never written since
-  power-up), until software clears them. The capture scenarios write no
-  kernel, so `irq_o` is unchecked in most of their cycles (verification
-  document, section Known weaknesses).
+  power-up), until software clears them. `capture_unaligned`,
+  `capture_stall`, `capture_back_to_back` and `stream_share` write no kernel,
+  so `irq_o` is unchecked in most of their cycles. `capture_calibrated` runs
+  the same capture cases with kernels written and checks `irq_o` in every
+  cycle (verification document, section Known weaknesses).
 - The front's netlist from its stopped layout counts OVERRANGE and GAP one
   cycle late (4 of 8,371 checks of `make netlist-test`). The RTL was fixed
   after that layout started, and the netlist of `make synth
