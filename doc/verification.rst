@@ -326,14 +326,15 @@ on record order, counters or program outcome.
        samples, 2 cycles, and 3 cycles and 1 sample. The window is alone in
        the window queue, has a second window queued behind it, or starts
        right after the last sample of an open window. The abort scenario
-       repeats the zero delay with a PROGRAM abort. A window whose readout
-       trigger left before the flush cycle must run, and any other must be
-       an ABORTED null window, also when its first sample comes in the cycle
-       after the flush, before the window is null in the window queue.
-       STATUS is read from 1 to 6 cycles after the flush, on odd access
-       phases in one run and even ones in the next, so that STATUS.busy
-       shows the cycle in which each null window leaves. 8 cycles after the
-       flush it must read 1 exactly when a real window counts
+       repeats the zero delay with a PROGRAM and an ORDER abort. A window
+       whose readout trigger left before the flush cycle must run, and any
+       other must be an ABORTED null window, also when its first sample
+       comes in the cycle after the flush, before the window is null in the
+       window queue. STATUS is read from 1 to 6 cycles after the flush, on
+       odd access phases in one run and even ones in the next, so that
+       STATUS.busy shows the cycle in which each null window leaves. 8
+       cycles after the flush it must read 1 exactly when a real window
+       counts
    * - ``capture_calibrated``
      - The cases of the other capture scenarios (four captured windows on
        every sample alignment, four captures with the sink stalled, and two
@@ -442,9 +443,9 @@ first sample in the cycle after the flush, while the window queue still
 holds it as a real window. ``window_flush_first_abort`` and
 ``window_flush_first_stop`` cover this case with one and two windows queued
 and behind an open window, and the design gives an ABORTED null window in
-every run. These sweeps use LATE and PROGRAM aborts and host stops only. An
-ORDER abort discards in the same way but is not part of them, and a timebase
-jump follows its own rule (interface specification, section Timebase jumps).
+every run. A timebase jump follows its own rule for such a window, which
+leaves the outcome free (interface specification, section Timebase jumps), so
+these sweeps leave it out.
 
 Coverage
 --------

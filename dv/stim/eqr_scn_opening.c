@@ -11,6 +11,8 @@
 #define OPENING_ANCHOR_T 6
 #define OPENING_STALL_T 4000
 #define OPENING_LATE_MARK 0xFF
+#define OPENING_ORDER_MARK 0xFE
+#define OPENING_ORDER_T 900
 #define OPENING_SHORT 32
 #define OPENING_KERNEL 64
 #define OPENING_EARLIEST (-2)
@@ -21,10 +23,10 @@
 #define OPENING_SETTLE 16
 #define OPENING_LIMIT 20000
 
-enum opening_flush { OPENING_LATE, OPENING_PROGRAM, OPENING_STOP };
+enum opening_flush { OPENING_LATE, OPENING_PROGRAM, OPENING_ORDER, OPENING_STOP };
 enum opening_layout { LAYOUT_ALONE, LAYOUT_AHEAD, LAYOUT_BEHIND };
 
-static const char *const opening_flush_names[] = {"LATE abort", "PROGRAM abort", "host stop"};
+static const char *const opening_flush_names[] = {"LATE abort", "PROGRAM abort", "ORDER abort", "host stop"};
 static const char *const opening_layout_names[] = {"alone in the queue", "with a second window queued",
                                                    "after an open window"};
 
@@ -65,6 +67,7 @@ static int opening_run_count;
 static unsigned opening_shots;
 static int opening_aborts;
 static int opening_lates;
+static int opening_orders;
 static int opening_records;
 
 static int opening_popcount(int mask) {
@@ -99,6 +102,7 @@ static void opening_open(void) {
   opening_shots = 0;
   opening_aborts = 0;
   opening_lates = 0;
+  opening_orders = 0;
   opening_records = 0;
 }
 
@@ -173,6 +177,8 @@ static void opening_execute(struct opening_run *run) {
   int number = opening_run_count;
 
   words[count++] = ins_trig(BASE_TREF, OPENING_ANCHOR_T, MARKER_CHANNEL, number & 0xFF, 0);
+  if (run->kind == OPENING_ORDER)
+    words[count++] = ins_trig(BASE_TREF, OPENING_ORDER_T, MARKER_CHANNEL, OPENING_ORDER_MARK, 0);
   for (int index = 0; index < run->count; index++) {
     const struct opening_window *window = &run->window[index];
     words[count++] = ins_measure(BASE_TREF, (uint32_t)window->t, window->offset, index, window->mask, window->length);
@@ -183,10 +189,15 @@ static void opening_execute(struct opening_run *run) {
   } else {
     words[count++] = ins_waituntil(OPENING_FLUSH_AT - 1);
     run->pc = count;
-    words[count++] = run->kind == OPENING_LATE ? ins_trig(BASE_TREF, 0, MARKER_CHANNEL, OPENING_LATE_MARK, 0)
-                                               : EQR_F_OP(15);
+    if (run->kind == OPENING_LATE)
+      words[count++] = ins_trig(BASE_TREF, 0, MARKER_CHANNEL, OPENING_LATE_MARK, 0);
+    else if (run->kind == OPENING_ORDER)
+      words[count++] = ins_trig(BASE_TREF, OPENING_ORDER_T, MARKER_CHANNEL, OPENING_ORDER_MARK, 0);
+    else
+      words[count++] = EQR_F_OP(15);
     opening_aborts++;
     opening_lates += run->kind == OPENING_LATE;
+    opening_orders += run->kind == OPENING_ORDER;
   }
   words[count++] = ins_halt();
 
@@ -221,6 +232,7 @@ static void opening_execute(struct opening_run *run) {
   uint32_t state = run->kind == OPENING_STOP ? EQR_STATE_STOPPED : EQR_STATE_ABORTED;
   uint32_t cause = run->kind == OPENING_LATE      ? EQR_ABORT_LATE
                    : run->kind == OPENING_PROGRAM ? EQR_ABORT_PROGRAM
+                   : run->kind == OPENING_ORDER   ? EQR_ABORT_ORDER
                                                   : EQR_ABORT_NONE;
   wait_halt(OPENING_LIMIT, state);
   expect_reg(EQR_STATUS, state | cause << EQR_STATUS_CAUSE_SHIFT | (uint32_t)run->pc << EQR_STATUS_PC_SHIFT,
@@ -230,12 +242,12 @@ static void opening_execute(struct opening_run *run) {
   opening_run_count++;
 }
 
-static void opening_sweep(int kind, const struct opening_delay *delay) {
+static void opening_sweep(int kind, const struct opening_delay *delay, int offset_count) {
   static const int offsets[2] = {0, 3};
   opening_set_delay(delay);
   for (int lead = OPENING_EARLIEST; lead <= OPENING_LATEST; lead++) {
     for (int layout = LAYOUT_ALONE; layout <= LAYOUT_BEHIND; layout++) {
-      for (int item = 0; item < 2; item++) {
+      for (int item = 0; item < offset_count; item++) {
         if (opening_run_count >= OPENING_RUNS) {
           fprintf(stderr, "opening: too many runs\n");
           exit(1);
@@ -251,7 +263,7 @@ static void opening_sweep(int kind, const struct opening_delay *delay) {
 static void opening_close(void) {
   expect_reg(EQR_ERR(EQR_ERR_ABORTED), (uint32_t)opening_aborts, 0xFFFFFFFFu);
   expect_reg(EQR_ERR(EQR_ERR_LATE), (uint32_t)opening_lates, 0xFFFFFFFFu);
-  expect_reg(EQR_ERR(EQR_ERR_ORDER), 0, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_ORDER), (uint32_t)opening_orders, 0xFFFFFFFFu);
   expect_reg(EQR_ERR(EQR_ERR_COLLISION), 0, 0xFFFFFFFFu);
   read_reg(EQR_ERR(EQR_ERR_OUTLIER));
   read_reg(EQR_ERR(EQR_ERR_GUARD));
@@ -261,14 +273,17 @@ static void opening_close(void) {
 
 static void build_window_flush_first_abort(void) {
   opening_open();
-  for (int index = 0; index < OPENING_DELAYS; index++) opening_sweep(OPENING_LATE, &opening_delays[index]);
-  opening_sweep(OPENING_PROGRAM, &opening_delays[0]);
+  for (int index = 0; index < OPENING_DELAYS; index++) opening_sweep(OPENING_LATE, &opening_delays[index], 2);
+
+  /* Repeat the zero delay with the other aborts, where the offset moves only the lane */
+  opening_sweep(OPENING_PROGRAM, &opening_delays[0], 1);
+  opening_sweep(OPENING_ORDER, &opening_delays[0], 1);
   opening_close();
 }
 
 static void build_window_flush_first_stop(void) {
   opening_open();
-  for (int index = 0; index < OPENING_DELAYS; index++) opening_sweep(OPENING_STOP, &opening_delays[index]);
+  for (int index = 0; index < OPENING_DELAYS; index++) opening_sweep(OPENING_STOP, &opening_delays[index], 2);
   opening_close();
 }
 
