@@ -155,7 +155,7 @@ module eqr_discriminator_netlist_tb;
     // An early result keeps its decided state
     if (sum_in.early) begin
       flags.early = 1'b1;
-      expected.state = sum_in.early_state ? STATE_1 : STATE_0;
+      expected.state = state_e'(sum_in.early_state ? STATE_1 : STATE_0);
       expected.confidence = 2'd3;
       expected.flags = flags;
       return expected;
