@@ -1521,10 +1521,7 @@ registers with nonblocking assignments.
    * - ``eqr_host``
      - passed, 12,471 checks
      - ``registers`` and ``access_after_reset`` passed
-   * - ``eqr_acq_front`` (one tone), layout run
-     - failed, 4 of 8,371 checks
-     - ``cable_delay`` passed
-   * - ``eqr_acq_front`` (one tone), present RTL
+   * - ``eqr_acq_front`` (one tone)
      - passed, 8,371 checks
      - ``cable_delay`` passed
    * - ``eqr_demod`` (one tone)
@@ -1534,44 +1531,23 @@ registers with nonblocking assignments.
      - passed, 25,801 checks
      - ``early_first_cycle`` passed
    * - ``eqr_discriminator`` (one tone)
-     - not run, no netlist yet
-     - not run
+     - passed, 88,138 checks
+     - ``disc_edges`` passed
 
-Every row comes from ``make netlist-test``. The host's and the stream's rows
-are for the netlists of ``make synth SYN_VARIANT=eqr_host EQR_TOP=eqr_host``
-and ``make synth SYN_VARIANT=eqr_stream EQR_TOP=eqr_stream`` on the present
-RTL, run with ``NETLIST_WORK`` set to that build and the present testbenches.
-The sequencer's and the first front row's netlists are the synthesis of the
-RTL in their unit's layout run. The sequencer's trigger queue compares and
-its WAIT successor select have changed since, and its present RTL has not
-been run as a netlist.
-The link's row is for the netlist of its completed layout of the present
-RTL, with the registered queue heads. The second front row is for the netlist of
-``make synth SYN_VARIANT=eqr_acq_front EQR_TOP=eqr_acq_front
-EQR_NUM_TONES=1`` on the present RTL, run the same way.
-The demodulator's row is for the netlist of ``make synth SYN_VARIANT=eqr_demod
-EQR_TOP=eqr_demod EQR_NUM_TONES=1`` and the integrator's for the synthesis in
-its layout run at one tone, both on the present RTL, each run with
-``make netlist-reset-<unit>`` and ``make netlist-top-<unit>``, the two steps
-of ``make netlist-test`` for one unit.
+Every row comes from ``make netlist-reset-<unit>`` and ``make
+netlist-top-<unit>``, the two steps of ``make netlist-test`` for one unit,
+with ``NETLIST_WORK`` set to the build that holds the netlist. Every netlist is
+of the present RTL. The sequencer's, the discriminator's and the integrator's
+are the synthesis of their layout runs (``make pnr PNR_UNITS=<unit>``), and
+the link's is the netlist of its completed layout. The host's, the stream's,
+the front's and the demodulator's come from ``make synth SYN_VARIANT=<unit>
+EQR_TOP=<unit>``, the front and the demodulator at one tone. That front
+synthesis gave 77,772 cells, setup +1.159 ns slow and +1.934 ns fast, and
+hold -0.086 ns fast on 511 stage-4 lane outputs before any hold repair.
 
 On the RTL, ``make netlist-rtl-<unit>`` passes the demodulator's testbench
-(18,651 checks) and the integrator's (25,801 checks). The discriminator's
-fails 227 of its 88,138 checks, all on the GUARD flag and the confidence
-code. The present RTL sets GUARD on a margin below ``guard`` instead of
-``guard + 6``, and gives a result with GUARD a confidence of 1 to 3 when
-``conf_lo`` or ``conf_hi`` is at or below the margin, while the
-Discrimination section of the interface specification gives it 0. With those
-two rules reverted in the testbench's reference, every check passes.
-
-The four failures of the layout run's front netlist are one fault of its RTL.
-That front raised OVERRANGE and GAP on ``acq_err_o`` 5 cycles after the port
-cycle of a window's last sample, while the Error counters section of the
-interface specification counts them 4 cycles after it, and TIMEBASE comes on
-the same port 2 cycles after the jump cycle, as specified. The top-level
-scenarios that check these counters read them after the shots, so they did
-not see the cycle. The front now counts the flags as the window's last cycle
-enters stage 4, with the stage-3 clips that stage 4 will hold.
+(18,651 checks), the integrator's (25,801 checks) and the discriminator's
+(88,138 checks).
 
 Proposed format changes
 -----------------------
