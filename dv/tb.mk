@@ -54,6 +54,7 @@ TB_C := \
 	dv/stim/eqr_scn_readtime.c \
 	dv/stim/eqr_scn_linkdelay.c \
 	dv/stim/eqr_scn_repeat.c \
+	dv/stim/eqr_scn_rules.c \
 	$(filter-out dv/model/test_model.c,$(wildcard dv/model/eqr_model*.c))
 TB_OBJ := $(patsubst %.c,$(TB_DIR)/c/%.o,$(notdir $(TB_C)))
 TB_CFLAGS := -O2 -std=c11 -Wall -Isw -Idv/model -Idv/stim $(TB_DEFINES)

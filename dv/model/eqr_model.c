@@ -108,15 +108,13 @@ static uint32_t status_fields(void) {
          ((pc & 0x3FF) << 8);
 }
 
-/* The PC of a program halted after a run is left open */
+/* Only the PC of a running program can be left open */
 static int status_known(void) {
-  int known;
+  int known = 1;
   if (eqr_m.seq_state == SEQ_RUNNING && eqr_m.tick < eqr_m.start_effect_tick)
     known = eqr_m.prestart_certain;
   else if (eqr_m.seq_state == SEQ_RUNNING)
     known = eqr_m.status_pc_certain;
-  else
-    known = eqr_m.seq_state != SEQ_HALTED || !eqr_m.ever_started;
   return known;
 }
 
@@ -308,7 +306,7 @@ static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
     case 0x0004:
       *rdata = (uint32_t)NUM_TONES | ((uint32_t)log2_window() << 4) | ((uint32_t)NUM_PEERS << 8);
       return;
-    case 0x0008: *check = 0; return;
+    case 0x0008: return;
     case 0x000C:
       *rdata = eqr_m.view[1].status | (eqr_m.view[0].busy ? 8u : 0);
       *check = eqr_m.view[1].status_certain;

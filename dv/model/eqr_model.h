@@ -336,7 +336,6 @@ struct model {
   int64_t tref_load_tick;
   int64_t run_tick;
   int64_t last_irq_tick;
-  int ever_started;
   uint16_t reg[8];
   unsigned rep[4];
   int64_t tref, rtime;

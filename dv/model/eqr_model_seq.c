@@ -61,7 +61,6 @@ void eqr_seq_reset(void) {
   eqr_m.next_shot = 0;
   eqr_m.last_measure_tick = -100;
   eqr_m.last_irq_tick = -100;
-  eqr_m.ever_started = 0;
   memset(eqr_m.slots, 0, sizeof(eqr_m.slots));
   eqr_m.trig_count = 0;
   eqr_m.trig_out_count = 0;
@@ -155,7 +154,6 @@ void eqr_seq_start(int64_t tick) {
   eqr_m.first_exec_tick = tick + 3;
   eqr_m.seq_state = SEQ_RUNNING;
   eqr_m.cause = CAUSE_NONE;
-  eqr_m.ever_started = 1;
   eqr_m.pc = eqr_m.start_pc & (PROG_DEPTH - 1);
   eqr_m.exec_tick = tick + 3;
   eqr_m.tref_load_tick = tick + 1;
@@ -456,11 +454,9 @@ static void do_wait(uint64_t inst) {
     eqr_m.bits = eqr_m.leak = 0;
     eqr_m.flagacc = 1;
     eqr_m.rtime = (int64_t)(((uint64_t)eqr_m.ts + 1) & TS_MASK);
+
+    /* The peer's enable was checked in this cycle already, and the span ends at the timeout */
     advance(F_TIMEOUT_TARGET(inst), start + (int64_t)F_T(inst) + 2);
-    eqr_m.watch_bits = eqr_m.bits;
-    eqr_m.watch_leak = eqr_m.leak;
-    eqr_m.watch_flagacc = eqr_m.flagacc;
-    watch_peer(inst, wait_pc, eqr_m.rep);
     return;
   }
   eqr_m.exec_tick = eqr_m.tick + 1;

@@ -210,11 +210,20 @@ void eqr_window_discard(int index, unsigned cause) {
 
 /* Called in the jump cycle with detected set, and again in the second cycle after it */
 void eqr_windows_timebase(int detected) {
+  int64_t discard = eqr_m.tick + (detected ? 2 : 0);
   FOR_WINDOWS(index) {
     struct window *w = eqr_window_at(index);
+
+    /* A null window still queued leaves with the retired windows in the discard cycle, unless its own rule
+       lets it go sooner. A COLLISION window whose first sample was on the port before the jump leaves in
+       the jump cycle, and one whose first sample has not come keeps no claim to it. */
     if (w->queue_left < 0 && w->status == WIN_NULL && !w->jump_retired) {
-      w->queue_ready = retire_tick(w, eqr_m.tick + 1);
-      w->paced_by_sample = 0;
+      int64_t retired = retire_tick(w, discard);
+      int own_first = !w->paced_by_sample || w->queue_ready <= eqr_m.tick;
+      if (!own_first || retired < w->queue_ready) {
+        w->queue_ready = retired;
+        w->paced_by_sample = 0;
+      }
     }
     if (w->status == WIN_QUEUED) {
       make_null(index, FLAG_TIMEBASE);
@@ -491,6 +500,13 @@ void eqr_adc_cycle(int adc_valid, const int *adc_i, const int *adc_q, int adc_ov
 
   for (int j = 0; j < LANES; j++) {
     int64_t n = 4 * eqr_m.ts + j;
+
+    /* Retire a window whose first sample comes while another is open. Only a window open across a jump
+       can cause this, because every other overlap is judged COLLISION at the MEASURE. */
+    if (eqr_m.open_window >= 0) {
+      int index = next_queued();
+      if (index >= 0 && eqr_window_at(index)->n0 <= n) make_null(index, FLAG_COLLISION);
+    }
 
     if (eqr_m.open_window < 0) {
       int index = next_queued();

@@ -2296,6 +2296,137 @@ static void test_peer_delay_jump(void) {
   check_value(read_counter(EQR_ERR_LOST_FRAMES), 0, "skewed ports: no frame lost");
 }
 
+/* Pop the next predicted record, 0 when none is ready */
+static int next_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0) {
+  int iq_tol, ideal_kind;
+  double ideal_i, ideal_q;
+  return eqr_model_pop_record(beat0, beat1, mask0, &iq_tol, &ideal_kind, &ideal_i, &ideal_q);
+}
+
+/* Read with the model's check flag */
+static uint32_t read_checked(int addr, int *checked) {
+  uint32_t value = 0;
+  int slverr = 0;
+  eqr_model_apb(bench_ts - 1, 0, addr, 0, &value, &slverr, checked);
+  run(1);
+  return value;
+}
+
+/* Window A of up to 128 cycles opens at start + 55 and COLLISION window C is queued behind it with its first
+   sample at start + 75. The jump at J = start + 65 retires C in the discard cycle J + 2, so it is counted
+   in J + 3 and a read returns the count from J + 5 */
+static void test_collision_at_jump_leave(void) {
+  printf("windows: a queued COLLISION window leaves with the windows a jump retires\n");
+  start_from_reset();
+  load_calibration(0);
+  apb(1, EQR_DELAY, 2 | 1u << 8, NULL);
+  apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+  run(10);
+  uint64_t program[] = {setref_now(10), measure_at(40, 0, 0, MAX_WINDOW < 128 ? MAX_WINDOW : 128), measure_at(60, 0, 1, 32),
+                        waituntil(400),
+                        op_word(EQR_OP_HALT)};
+  load_words(program, 5);
+  int64_t start_ts = start_program(0);
+  run((int)(start_ts + 65 - bench_ts));
+  bench_ts = JUMP_TS;
+  run(1);
+  check_value(read_at(JUMP_TS + 4, EQR_ERR(EQR_ERR_COLLISION)), 0, "COLLISION count read at J + 4");
+  check_value(read_at(JUMP_TS + 5, EQR_ERR(EQR_ERR_COLLISION)), 1, "COLLISION count read at J + 5");
+  run(300);
+  check_value(read_at(bench_ts, EQR_ERR(EQR_ERR_COLLISION)), 1, "COLLISION counted once");
+  check_abort(read_status(), EQR_ABORT_TIMEBASE, 3, "TIMEBASE abort on the WAITUNTIL");
+  uint64_t beat0, beat1, mask0;
+  check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 28) & FLAG_TIMEBASE) && !((beat0 >> 28) & FLAG_COLLISION),
+        "window A opens, flagged TIMEBASE");
+  check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 28) & 0x7FF) == FLAG_COLLISION && beat1 == 0,
+        "window C is a COLLISION null window");
+}
+
+/* A peer WAIT that starts at S = start + 4 with t = 10 and no frame times out at S + 10, and its timeout
+   path executes at S + 12. The enable is checked up to the timeout cycle only */
+static void test_peer_disable_timeout(void) {
+  if (NUM_PEERS == 0) return;
+  printf("link: peer disabled around the timeout of its WAIT\n");
+  static const struct {
+    int reads_zero;
+    int aborts;
+  } cases[] = {{9, 1}, {10, 1}, {11, 0}, {12, 0}};
+  uint64_t program[] = {
+      set_reg(2, 0),
+      EQR_F_OP(EQR_OP_WAIT) | EQR_F_PEER_MODE(1) | EQR_F_REG(2) | EQR_F_TIMEOUT_TARGET(4) | EQR_F_T(10),
+      EQR_F_OP(EQR_OP_BRANCH) | EQR_F_MASK(1) | EQR_F_VALUE(1) | EQR_F_POLICY_TARGET(3) | EQR_F_TAKEN_TARGET(3),
+      op_word(EQR_OP_HALT),
+      op_word(EQR_OP_HALT),
+  };
+  for (int index = 0; index < (int)(sizeof(cases) / sizeof(cases[0])); index++) {
+    start_from_reset();
+    apb(1, EQR_PEER_ENABLE, 1, NULL);
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    int64_t start_ts = start_program(0);
+
+    /* The bit reads 0 from the cycle after the write */
+    run((int)(start_ts + 4 + cases[index].reads_zero - 1 - (bench_ts - 1)));
+    apb(1, EQR_PEER_ENABLE, 0, NULL);
+    run(10);
+    uint32_t status = read_status();
+    char text[120];
+    snprintf(text, sizeof(text), "PEER_ENABLE reads 0 at S + %d: %s", cases[index].reads_zero,
+             cases[index].aborts ? "PROGRAM abort at the WAIT" : "timeout path to its HALT");
+    if (cases[index].aborts)
+      check_abort(status, EQR_ABORT_PROGRAM, 1, text);
+    else
+      check((status & 3) == EQR_STATE_HALTED && ((status >> 8) & 0x3FF) == 4, text);
+  }
+}
+
+/* STATUS after a HALT holds the HALT's address, and CTRL reads 0, both checked */
+static void test_status_after_halt(void) {
+  printf("host: STATUS after HALT and CTRL reads\n");
+  start_from_reset();
+  uint64_t program[] = {set_reg(1, 1), set_reg(2, 2), op_word(EQR_OP_HALT)};
+  load_words(program, 3);
+  int checked = 0;
+  uint32_t value = read_checked(EQR_STATUS, &checked);
+  check(checked && value == 0, "STATUS before the first START, checked");
+  start_program(0);
+  run(10);
+  value = read_checked(EQR_STATUS, &checked);
+  check_value(value, 0x00200, "STATUS after the HALT at address 2");
+  check(checked, "STATUS after the HALT is checked");
+  value = read_checked(EQR_CTRL, &checked);
+  check(checked && value == 0, "CTRL reads 0, checked");
+}
+
+/* Window A of MAX_WINDOW cycles opens at start + 55 and is open at the jump, 5 cycles later. A program
+   restarted on the new timebase arms window W with its first sample 10 cycles after the restart's
+   first instruction, inside A, so W is a COLLISION null window */
+static void test_window_inside_jumped(void) {
+  printf("windows: a window whose first sample comes while a window from before a jump is open\n");
+  start_from_reset();
+  load_calibration(0);
+  apb(1, EQR_DELAY, 2 | 1u << 8, NULL);
+  apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+  run(10);
+  uint64_t program[] = {setref_now(10), measure_at(40, 0, 0, MAX_WINDOW), waituntil(1000), op_word(EQR_OP_HALT),
+                        setref_now(0), measure_at(10, 0, 1, 32), op_word(EQR_OP_HALT)};
+  load_words(program, 7);
+  int64_t start_ts = start_program(0);
+  run((int)(start_ts + 60 - bench_ts));
+  bench_ts = JUMP_TS;
+  run(6);
+  check_abort(read_status(), EQR_ABORT_TIMEBASE, 2, "first program aborted by the jump");
+  start_program(4);
+  run(40);
+  check_value(read_status() & 3, EQR_STATE_HALTED, "restarted program halted");
+  run(MAX_WINDOW + 40);
+  check_value(read_at(bench_ts, EQR_ERR(EQR_ERR_COLLISION)), 1, "COLLISION counted");
+  uint64_t beat0, beat1, mask0;
+  check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 28) & FLAG_TIMEBASE), "window A flagged TIMEBASE");
+  check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 28) & 0x7FF) == FLAG_COLLISION &&
+            ((beat0 >> 24) & 3) == STATE_NONE && beat1 == 0,
+        "window W is a COLLISION null window");
+}
+
 static void test_registers(void) {
   printf("registers: read-back and bus errors\n");
   start_from_reset();
@@ -2358,6 +2489,10 @@ int main(void) {
   test_jump_passed_head();
   test_abort_meetings();
   test_registers();
+  test_collision_at_jump_leave();
+  test_peer_disable_timeout();
+  test_status_after_halt();
+  test_window_inside_jumped();
   eqr_model_report();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

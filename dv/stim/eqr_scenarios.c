@@ -433,6 +433,7 @@ static const struct scenario_table tables[] = {
     {eqr_read_timing_scenarios, &eqr_read_timing_scenario_count},
     {eqr_linkdelay_scenarios, &eqr_linkdelay_scenario_count},
     {eqr_repeat_scenarios, &eqr_repeat_scenario_count},
+    {eqr_rule_scenarios, &eqr_rule_scenario_count},
 };
 
 #define TABLE_COUNT ((int)(sizeof tables / sizeof tables[0]))

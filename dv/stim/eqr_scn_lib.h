@@ -147,6 +147,8 @@ extern const struct scenario eqr_linkdelay_scenarios[];
 extern const int eqr_linkdelay_scenario_count;
 extern const struct scenario eqr_repeat_scenarios[];
 extern const int eqr_repeat_scenario_count;
+extern const struct scenario eqr_rule_scenarios[];
+extern const int eqr_rule_scenario_count;
 
 /* Checks and the op list */
 void check(int condition, const char *what);
