@@ -51,6 +51,8 @@ enum eqr_ideal_kind { EQR_IDEAL_KNOWN = 0, EQR_IDEAL_NULL = 1, EQR_IDEAL_UNKNOWN
 
 int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int *iq_tol,
                          int *ideal_kind, double *ideal_i, double *ideal_q);
+/* Second accepted form of the record last popped, whose IQ is not compared, or 0 when there is none */
+int eqr_model_record_alternative(uint64_t *beat0, uint64_t *mask0);
 int eqr_model_pop_capture(uint64_t *beat, int *last);
 int eqr_model_pop_trigger(int64_t *ts, int *channel, int *waveform, int *offset);
 int eqr_model_pop_frame(int64_t *ts, int *frame);

@@ -146,10 +146,18 @@ void eqr_model_reset(void) {
   initialised = 1;
 }
 
+/* Busy of the setup phase depends on the free outcome of a window at a jump */
+static int free_busy(void) { return eqr_m.tick <= eqr_m.free_busy_until + 1; }
+
+static void not_followed(const char *what) {
+  fprintf(stderr, "model: %s while the outcome of a window at a jump is free is not followed\n", what);
+}
+
 /* Swap */
 static void swap_check(void) {
   if (!eqr_m.swap_pending || eqr_m.tick <= eqr_m.swap_request_tick) return;
   if (eqr_m.busy_now) return;
+  if (eqr_m.tick <= eqr_m.free_busy_until) not_followed("a swap");
   memcpy(&eqr_m.active, &eqr_m.shadow, sizeof(eqr_m.active));
   for (int t = 0; t < NUM_TONES; t++) {
     if (eqr_m.table_written[t]) eqr_m.table_sel[t] ^= 1;
@@ -242,6 +250,7 @@ static uint32_t *tone_register(int tone, unsigned offset) {
 
 static int running(void) { return eqr_m.seq_state == SEQ_RUNNING; }
 
+
 static int seq_settled(void) { return eqr_m.tick > eqr_m.seq_fuzzy_until; }
 
 /* A swap that applies in this cycle is still pending in it */
@@ -309,7 +318,7 @@ static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
     case 0x0008: return;
     case 0x000C:
       *rdata = eqr_m.view[1].status | (eqr_m.view[0].busy ? 8u : 0);
-      *check = eqr_m.view[1].status_certain;
+      *check = eqr_m.view[1].status_certain && !free_busy();
       return;
     case 0x0010: *rdata = eqr_m.start_pc; return;
     case 0x0014: *rdata = eqr_m.view[1].next_shot; return;
@@ -412,6 +421,7 @@ static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
     case 0x0010: eqr_m.start_pc = wdata & 0x3FF; return;
     case 0x0014:
       if (!seq_settled()) *check = 0;
+      if (free_busy()) not_followed("a NEXT_SHOT write");
       /* Busy is taken from the setup phase */
       if (running() || eqr_m.view[0].busy) {
         *slverr = 1;
@@ -470,6 +480,15 @@ void eqr_model_stream(int64_t ts, int record_done) {
 }
 
 /* Outputs */
+static int popped_alt_valid;
+static uint64_t popped_alt_beat0, popped_alt_mask0;
+
+int eqr_model_record_alternative(uint64_t *beat0, uint64_t *mask0) {
+  *beat0 = popped_alt_beat0;
+  *mask0 = popped_alt_mask0;
+  return popped_alt_valid;
+}
+
 int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int *iq_tol,
                          int *ideal_kind, double *ideal_i, double *ideal_q) {
   for (int i = 0; i < eqr_m.win_count; i++) {
@@ -481,6 +500,9 @@ int eqr_model_pop_record(uint64_t *beat0, uint64_t *beat1, uint64_t *mask0, int 
       if (position++ < w->popped) continue;
       if (!eqr_window_record(index, t, beat0, beat1, mask0, iq_tol, ideal_kind, ideal_i, ideal_q))
         return 0;
+      popped_alt_valid = w->tone[t].res.alt_valid;
+      popped_alt_beat0 = w->tone[t].res.alt_beat0;
+      popped_alt_mask0 = w->tone[t].res.alt_mask0;
       w->popped++;
       eqr_m.records_popped++;
       return 1;

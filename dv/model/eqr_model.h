@@ -132,6 +132,8 @@ struct result {
   int slot_state;
   unsigned slot_flags;
   int slot_uncertain;
+  int alt_valid;
+  uint64_t alt_beat0, alt_mask0;
 };
 
 /* Discriminator output, bit-true and in double precision */
@@ -185,6 +187,8 @@ struct window {
   int64_t last_start;
   int popped;
   int results_left;
+  int free_watch;
+  unsigned free_flags;
   struct window_tone tone[NUM_TONES];
 };
 
@@ -362,6 +366,10 @@ struct model {
   int null_waiting;
   int64_t prev_end;
   int prev_end_valid;
+  int64_t free_end;
+  int free_end_valid;
+  int free_watching;
+  int64_t free_busy_until;
   int record_credits_used;
   int credit_return[4];
   int64_t record_starts[RECORD_START_RING];

@@ -41,6 +41,9 @@ void eqr_windows_reset(void) {
   eqr_m.win_count = 0;
   eqr_m.open_window = -1;
   eqr_m.prev_end_valid = 0;
+  eqr_m.free_end_valid = 0;
+  eqr_m.free_watching = 0;
+  eqr_m.free_busy_until = -1000;
   eqr_m.pending_count = 0;
   eqr_m.null_waiting = 0;
 }
@@ -186,7 +189,13 @@ int eqr_window_arm(int64_t trig_time, int offset, int length, unsigned tones, in
   w->results_left = tone_count(tones);
   eqr_m.win_count++;
 
-  if (has_end && w->n0 <= end) make_null(index, FLAG_COLLISION);
+  if (has_end && w->n0 <= end) {
+    make_null(index, FLAG_COLLISION);
+  } else if (eqr_m.free_end_valid && w->n0 <= eqr_m.free_end) {
+    fprintf(stderr, "model: window of shot %u starts inside a window whose outcome at a jump is free, so its "
+            "COLLISION is not followed\n", shot);
+    eqr_counter_uncertain(ERR_COLLISION);
+  }
   return index;
 }
 
@@ -208,9 +217,43 @@ void eqr_window_discard(int index, unsigned cause) {
   }
 }
 
+/* A window retired by a jump whose first sample is in the jump cycle or one of the two after it may open
+   flagged TIMEBASE instead. The null record stays the prediction and the opened form is accepted as well,
+   with the fields that the model does not follow on a TIMEBASE result left out. The counters that an
+   opened window would move, and STATUS.busy up to its last result, are left unchecked. */
+static void free_outcome(int index, int64_t first_tick) {
+  struct window *w = eqr_window_at(index);
+  if (eqr_m.open_window >= 0) {
+    const struct window *open = eqr_window_at(eqr_m.open_window);
+    if (open->n0 + 4 * (int64_t)open->length > w->n0) return;
+  }
+
+  uint64_t mask = 0xFull | (0x7ull << 4) | (0xFFFFull << 8) | (0xFFFFull << 48) |
+                  flag_field(FLAG_TIMEBASE | FLAG_COLLISION | FLAG_ABORTED | FLAG_LOST | FLAG_LINK_CRC);
+  for (int t = 0; t < NUM_TONES; t++) {
+    if (!((w->tones >> t) & 1)) continue;
+    struct result *r = &w->tone[t].res;
+    int early_en = (eqr_m.active.tone[t].integ >> 16) & 1;
+    r->alt_valid = 1;
+    r->alt_beat0 = 1ull | ((uint64_t)t << 4) | ((uint64_t)w->shot << 8) | flag_field(FLAG_TIMEBASE) |
+                   ((uint64_t)(w->length - 1) << 39);
+    r->alt_mask0 = mask | (early_en ? 0 : FIELD_CYCLE | flag_field(FLAG_EARLY));
+  }
+  eqr_counter_uncertain(ERR_OUTLIER);
+  eqr_counter_uncertain(ERR_GUARD);
+
+  int64_t busy_until = first_tick + w->length + RESULT_LATENCY;
+  if (busy_until > eqr_m.free_busy_until) eqr_m.free_busy_until = busy_until;
+  eqr_m.free_end = w->n0 + 4 * (int64_t)w->length - 1;
+  eqr_m.free_end_valid = 1;
+  w->free_watch = 1;
+  eqr_m.free_watching++;
+}
+
 /* Called in the jump cycle with detected set, and again in the second cycle after it */
 void eqr_windows_timebase(int detected) {
   int64_t discard = eqr_m.tick + (detected ? 2 : 0);
+  if (detected) eqr_m.free_end_valid = 0;
   FOR_WINDOWS(index) {
     struct window *w = eqr_window_at(index);
 
@@ -227,6 +270,9 @@ void eqr_windows_timebase(int detected) {
     }
     if (w->status == WIN_QUEUED) {
       make_null(index, FLAG_TIMEBASE);
+      int64_t first_tick = eqr_m.tick + first_adc_cycle(w) - eqr_m.ts;
+      int64_t jump_tick = eqr_m.tick - (detected ? 0 : 2);
+      if (first_tick >= jump_tick && first_tick <= jump_tick + 2) free_outcome(index, first_tick);
 
       /* Windows the jump retires are null in the queue only from the second cycle after the jump, so the
          head leaves then and a MEASURE stalled on the full queue in that cycle never gets an entry */
@@ -482,6 +528,26 @@ static int next_queued(void) {
   return -1;
 }
 
+/* Leave OVERRANGE and GAP unchecked when a window of free outcome would have counted them */
+static void watch_free(int adc_valid, const int *overrange) {
+  FOR_WINDOWS(index) {
+    struct window *w = eqr_window_at(index);
+    if (!w->free_watch) continue;
+    int64_t last = w->n0 + 4 * (int64_t)w->length - 1;
+    for (int j = 0; j < LANES; j++) {
+      int64_t n = 4 * eqr_m.ts + j;
+      if (n < w->n0 || n > last) continue;
+      if (!adc_valid) w->free_flags |= FLAG_GAP;
+      if (overrange[j]) w->free_flags |= FLAG_OVERRANGE;
+      if (n < last) continue;
+      if (w->free_flags & FLAG_OVERRANGE) eqr_counter_uncertain(ERR_OVERRANGE);
+      if (w->free_flags & FLAG_GAP) eqr_counter_uncertain(ERR_GAP);
+      w->free_watch = 0;
+      eqr_m.free_watching--;
+    }
+  }
+}
+
 void eqr_adc_cycle(int adc_valid, const int *adc_i, const int *adc_q, int adc_ovr) {
   int corr_i[LANES], corr_q[LANES], overrange[LANES];
   double ideal_i[LANES], ideal_q[LANES];
@@ -497,6 +563,8 @@ void eqr_adc_cycle(int adc_valid, const int *adc_i, const int *adc_q, int adc_ov
       ideal_i[j] = ideal_q[j] = 0;
     }
   }
+
+  if (eqr_m.free_watching) watch_free(adc_valid, overrange);
 
   for (int j = 0; j < LANES; j++) {
     int64_t n = 4 * eqr_m.ts + j;
@@ -601,7 +669,8 @@ void eqr_windows_tick(void) {
   while (eqr_m.win_count > 0) {
     struct window *w = eqr_window_at(eqr_m.win_head);
     if (w->status == WIN_QUEUED || w->status == WIN_OPEN || w->queue_left < 0) break;
-    if (w->delivered < tone_count(w->tones) || w->popped < tone_count(w->tones) || shot_armed(w)) break;
+    if (w->delivered < tone_count(w->tones) || w->popped < tone_count(w->tones) || shot_armed(w) || w->free_watch)
+      break;
     eqr_m.win_head = (eqr_m.win_head + 1) % WINDOW_LIST;
     eqr_m.win_count--;
   }

@@ -2427,6 +2427,47 @@ static void test_window_inside_jumped(void) {
         "window W is a COLLISION null window");
 }
 
+/* With DELAY 0, a MEASURE in the jump cycle J arms window V with its first sample in J + 2 and one in
+   J + 1 arms window N with its first sample in J + 3. V either opens flagged TIMEBASE or retires as a
+   TIMEBASE null window, so its null record comes with the opened form as an alternative. N is null. */
+#define FREE_SHIFT 1000
+
+static void test_free_outcome(void) {
+  printf("windows: free outcome of a window whose first sample is in the two cycles after a jump\n");
+  start_from_reset();
+  load_calibration(0);
+  apb(1, EQR_DELAY, 0, NULL);
+  apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+  run(10);
+  uint64_t program[] = {setref_now(0), waituntil(10), measure_at(13 + FREE_SHIFT, 0, 0, 32),
+                        measure_at(14 + FREE_SHIFT, 0, 1, 32), waituntil(1000), op_word(EQR_OP_HALT)};
+  load_words(program, 6);
+  int64_t start_ts = start_program(0);
+  run((int)(start_ts + 14 - bench_ts));
+  int64_t jump_ts = bench_ts + FREE_SHIFT;
+  bench_ts = jump_ts;
+  run(4);
+
+  int checked = 1;
+  read_checked(EQR_STATUS, &checked);
+  check(!checked, "STATUS at J + 3 is not checked, because busy depends on the outcome");
+  run(60);
+  read_checked(EQR_STATUS, &checked);
+  check(checked, "STATUS after the opened form's last result is checked again");
+  read_checked((int)EQR_ERR(EQR_ERR_OUTLIER), &checked);
+  check(!checked, "OUTLIER counter not checked");
+
+  uint64_t beat0, beat1, mask0, alt0, alt_mask;
+  check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 28) & 0x7FF) == FLAG_TIMEBASE && beat1 == 0,
+        "window V predicted as a TIMEBASE null window");
+  int alternative = eqr_model_record_alternative(&alt0, &alt_mask);
+  check(alternative && ((alt0 >> 28) & 0x7FF) == FLAG_TIMEBASE && ((alt0 >> 39) & 0x1FF) == 31 &&
+            (alt_mask & (0x1FFull << 39)) && !(alt_mask & (3ull << 24)),
+        "window V also accepted opened, flagged TIMEBASE, with state and IQ not compared");
+  check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 28) & 0x7FF) == FLAG_TIMEBASE, "window N null");
+  check(!eqr_model_record_alternative(&alt0, &alt_mask), "window N has no alternative");
+}
+
 static void test_registers(void) {
   printf("registers: read-back and bus errors\n");
   start_from_reset();
@@ -2493,6 +2534,7 @@ int main(void) {
   test_peer_disable_timeout();
   test_status_after_halt();
   test_window_inside_jumped();
+  test_free_outcome();
   eqr_model_report();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -65,13 +65,13 @@ static int popcount(int mask) {
 }
 
 /* Calibration for windows of up to RULE_KERNEL cycles on every tone */
-static void load_calibration(void) {
+static void load_calibration_delay(int delay_cycles, int delay_samples) {
   int tones = EQR_NUM_TONES;
   struct profile shape = {tones, RULE_KERNEL, 0, 0, 1, 0};
   default_stim(tones, 48);
   stim.ts_start = TS_START;
-  stim.delay_cycles = RULE_DELAY;
-  stim.delay_samples = RULE_SAMPLES;
+  stim.delay_cycles = delay_cycles;
+  stim.delay_samples = delay_samples;
   stim.noise_sigma = 20.0;
   stim.p_decay = 0.0;
   derive_calibration(&shape);
@@ -88,6 +88,8 @@ static void load_calibration(void) {
   write_reg(EQR_NEXT_SHOT, 0);
   jumps_made = 0;
 }
+
+static void load_calibration(void) { load_calibration_delay(RULE_DELAY, RULE_SAMPLES); }
 
 /* Record kinds that the finish checks */
 enum shot_kind { SHOT_REAL, SHOT_JUMPED_OPEN, SHOT_COLLISION };
@@ -420,11 +422,148 @@ static void finish_window_after_jump_open(void) {
          flagged, timeouts);
 }
 
+/* With DELAY 0, window V is armed a cycles from the jump cycle J with its first sample f cycles after J.
+   The timebase is first set to a known value, so that TREF and the stamp of the forward jump are known.
+   For f of 0 to 2 the window may open flagged TIMEBASE or retire as a TIMEBASE null window, and either
+   is accepted. With f = 3 it is a null window. A restarted program waits on V, which takes the flagged
+   path in both outcomes, and arms a real window. */
+#define FREE_BASE 0xD0000000LL
+#define FREE_STRIDE 0x00100000LL
+#define FREE_SETTLE 10
+#define FREE_JUMP 20
+#define FREE_SHIFT 1000
+#define FREE_RESTART 60
+#define FREE_RESTART_PC 8
+#define FREE_REAL_T 40
+#define FREE_RUNS 6
+#define FREE_CLEAN 0x74
+#define FREE_FLAGGED 0x75
+#define FREE_TIMEOUT 0x76
+
+struct free_run {
+  int arm;
+  int first;
+  unsigned shot;
+};
+
+static const struct free_run free_cases[FREE_RUNS] = {{-3, 0, 0}, {-2, 1, 0}, {-1, 2, 0}, {0, 2, 0}, {-3, 3, 0}, {1, 3, 0}};
+static struct free_run free_runs[FREE_RUNS];
+
+static void build_jump_window_free(void) {
+  load_calibration_delay(0, 0);
+  int mask = all_tones(EQR_NUM_TONES);
+  unsigned shot = 0;
+  int jumps = 0;
+  for (int run = 0; run < FREE_RUNS; run++) {
+    struct free_run *entry = &free_runs[run];
+    *entry = free_cases[run];
+    entry->shot = shot;
+    shot += 2;
+
+    uint64_t first[] = {
+        ins_waituntil((uint32_t)(FREE_JUMP + entry->arm - 1)),
+        ins_measure(BASE_TREF, (uint32_t)(FREE_JUMP + entry->first + FREE_SHIFT), 0, 0, mask, RULE_SHORT),
+        ins_waituntil(HOLD_TIME),
+        ins_halt(),
+    };
+    uint64_t restart[] = {
+        ins_set(0, (int)entry->shot),
+        ins_wait(0, mask, 100, FREE_RESTART_PC + 8),
+        ins_branch(0, 0, 0, EQR_POLICY_DEFAULT, FREE_RESTART_PC + 5, FREE_RESTART_PC + 3),
+        ins_trig(BASE_RTIME, 3, MARKER_CHANNEL, FREE_CLEAN, 0),
+        ins_jump(FREE_RESTART_PC + 6),
+        ins_trig(BASE_RTIME, 3, MARKER_CHANNEL, FREE_FLAGGED, 0),
+        ins_measure(BASE_TREF, FREE_REAL_T, 0, 1, mask, RULE_SHORT),
+        ins_halt(),
+        ins_trig(BASE_RTIME, 3, MARKER_CHANNEL, FREE_TIMEOUT, 0),
+        ins_halt(),
+    };
+    load_program(first, (int)(sizeof first / sizeof first[0]));
+    for (int index = 0; index < (int)(sizeof restart / sizeof restart[0]); index++)
+      write_word(EQR_PROG(FREE_RESTART_PC + index), restart[index]);
+
+    static char line[FREE_RUNS][100];
+    snprintf(line[run], sizeof line[run], "run %d: MEASURE %d cycles after the jump, first sample %d cycles after it",
+             run, entry->arm, entry->first);
+    note(line[run]);
+
+    /* Set the timebase, then start, so that TREF is base + FREE_SETTLE + 4 */
+    int64_t base = FREE_BASE + FREE_STRIDE * run;
+    jump_timebase((uint32_t)base);
+    jumps++;
+    idle(FREE_SETTLE);
+    int64_t tref = base + FREE_SETTLE + 4;
+    start_program(0);
+    host_until(FREE_JUMP);
+    jump_timebase((uint32_t)(tref + FREE_JUMP + FREE_SHIFT));
+    jumps++;
+    idle(4);
+    host += 4;
+    wait_halt(HALT_LIMIT, EQR_STATE_ABORTED);
+    expect_abort(EQR_ABORT_TIMEBASE, 2);
+
+    note("restart: WAIT on V and a real window");
+    write_reg(EQR_START_PC, FREE_RESTART_PC);
+    idle(FREE_RESTART);
+    write_reg(EQR_CTRL, EQR_CTRL_START);
+    idle(2);
+    wait_halt(HALT_LIMIT, EQR_STATE_HALTED);
+    expect_reg(EQR_STATUS, EQR_STATE_HALTED | (FREE_RESTART_PC + 7u) << EQR_STATUS_PC_SHIFT,
+               EQR_STATUS_STATE_MASK | EQR_STATUS_PC_MASK << EQR_STATUS_PC_SHIFT);
+    drain(HALT_LIMIT);
+  }
+  expect_reg(EQR_ERR(EQR_ERR_TIMEBASE), (uint32_t)jumps, ALL_BITS);
+  expect_reg(EQR_ERR(EQR_ERR_ABORTED), FREE_RUNS, ALL_BITS);
+  expect_reg(EQR_ERR(EQR_ERR_COLLISION), 0, ALL_BITS);
+  expected_records = 2 * FREE_RUNS * popcount(mask);
+}
+
+static void finish_jump_window_free(void) {
+  const unsigned causes = EQR_FLAG_COLLISION | EQR_FLAG_ABORTED | EQR_FLAG_TIMEBASE;
+  int opened_runs = 0;
+  int free_count = 0;
+  for (int run = 0; run < FREE_RUNS; run++) {
+    const struct free_run *entry = &free_runs[run];
+    char name[32];
+    snprintf(name, sizeof name, "run %d", run);
+    check_shot(name, entry->shot + 1, SHOT_REAL, RULE_SHORT);
+
+    /* Every tone of V takes the same form */
+    const struct seen_record *list[EQR_STIM_TONES];
+    int count = records_of_shot(entry->shot, list, EQR_STIM_TONES);
+    int opened = 0, nulls = 0;
+    for (int index = 0; index < count && index < EQR_STIM_TONES; index++) {
+      uint64_t beat0 = list[index]->beat0;
+      unsigned flags = REC_FLAGS(beat0);
+      if (flags == EQR_FLAG_TIMEBASE && REC_STATE(beat0) == STATE_NONE && REC_CYCLE(beat0) == 0 &&
+          list[index]->beat1 == 0)
+        nulls++;
+      else if ((flags & causes) == EQR_FLAG_TIMEBASE && REC_CYCLE(beat0) == RULE_SHORT - 1)
+        opened++;
+    }
+    int may_open = entry->first <= 2;
+    checkf(count == popcount(all_tones(EQR_NUM_TONES)) && (nulls == count || (may_open && opened == count)),
+           "run %d: V has %d records, %d null and %d opened, %s", run, count, nulls, opened,
+           may_open ? "expected all of one form" : "expected all null");
+    report("run %d: first sample %d cycles after the jump, window %s", run, entry->first,
+           opened == count ? "opened flagged TIMEBASE" : "retired as a TIMEBASE null window");
+    opened_runs += opened == count;
+    free_count += may_open;
+  }
+  report("%d of %d windows of free outcome opened", opened_runs, free_count);
+  int64_t first = -1;
+  int flagged = seen_triggers_on(MARKER_CHANNEL, FREE_FLAGGED, &first);
+  int others = seen_triggers_on(MARKER_CHANNEL, FREE_CLEAN, &first) + seen_triggers_on(MARKER_CHANNEL, FREE_TIMEOUT, &first);
+  checkf(flagged == FREE_RUNS && others == 0, "WAIT on V: %d flagged paths and %d others, expected %d and 0", flagged,
+         others, FREE_RUNS);
+}
+
 const struct scenario eqr_rule_scenarios[] = {
     {"collision_jump_leave", build_collision_jump_leave, finish_collision_jump_leave},
     {"peer_disable_timeout", build_peer_disable_timeout, finish_peer_disable_timeout},
     {"status_after_halt", build_status_after_halt, 0},
     {"window_after_jump_open", build_window_after_jump_open, finish_window_after_jump_open},
+    {"jump_window_free", build_jump_window_free, finish_jump_window_free},
 };
 
 const int eqr_rule_scenario_count = (int)(sizeof eqr_rule_scenarios / sizeof eqr_rule_scenarios[0]);

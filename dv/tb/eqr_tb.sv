@@ -467,6 +467,11 @@ module eqr_tb;
                      sink.beats,
                      sink.stalls
                      ));
+    if (board.alternatives > 0)
+      eqr_tb_log::info($sformatf(
+                       "%0d records took the opened form of a window whose outcome at a jump is free",
+                       board.alternatives
+                       ));
     eqr_tb_log::info($sformatf(
                      "%0d capture packet ends, %0d of them with a record waiting",
                      board.capture_ends,

@@ -100,6 +100,10 @@ package eqr_tb_pkg;
     output real ideal_i,
     output real ideal_q
   );
+  import "DPI-C" function int eqr_model_record_alternative(
+    output longint unsigned beat0,
+    output longint unsigned mask0
+  );
   import "DPI-C" function int eqr_model_pop_capture(
     output longint unsigned beat,
     output int last

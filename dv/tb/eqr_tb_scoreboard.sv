@@ -13,6 +13,9 @@ package eqr_tb_scoreboard_pkg;
     int ideal_kind;
     real ideal_i;
     real ideal_q;
+    bit alt_valid;
+    logic [63:0] alt_beat0;
+    logic [63:0] alt_mask0;
   } eqr_tb_expected_record_t;
 
   class eqr_tb_scoreboard;
@@ -24,6 +27,7 @@ package eqr_tb_scoreboard_pkg;
     int compared;
     int largest_deviation;
     int unmatched_age;
+    int alternatives;
 
     // Record and capture order on the stream
     int record_headers;
@@ -53,6 +57,7 @@ package eqr_tb_scoreboard_pkg;
       records = 0;
       compared = 0;
       largest_deviation = 0;
+      alternatives = 0;
       ideal_checked = 0;
       ideal_flagged = 0;
       ideal_null = 0;
@@ -168,6 +173,17 @@ package eqr_tb_scoreboard_pkg;
     function void compare(eqr_tb_record_t record, eqr_tb_expected_record_t item, longint now);
       int error_i;
       int error_q;
+
+      // Accept the second form where the specification leaves the outcome free
+      if (item.alt_valid && ((record.beat0 ^ item.alt_beat0) & item.alt_mask0) == 64'h0) begin
+        eqr_scn_record(record.beat0, record.beat1, item.alt_beat0, record.beat1, item.alt_mask0,
+                       IDEAL_UNKNOWN, 0.0, 0.0, now);
+        compared++;
+        alternatives++;
+        ideal_unknown++;
+        return;
+      end
+
       eqr_scn_record(record.beat0, record.beat1, item.beat0, item.beat1, item.mask0,
                      item.ideal_kind, item.ideal_i, item.ideal_q, now);
       error_i = deviation(record.beat1[31:0], item.beat1[31:0]);
@@ -208,6 +224,8 @@ package eqr_tb_scoreboard_pkg;
       longint unsigned beat0;
       longint unsigned beat1;
       longint unsigned mask0;
+      longint unsigned alt_beat0;
+      longint unsigned alt_mask0;
       longint unsigned beat;
       int last;
 
@@ -218,6 +236,9 @@ package eqr_tb_scoreboard_pkg;
         item.beat0 = beat0;
         item.beat1 = beat1;
         item.mask0 = mask0;
+        item.alt_valid = eqr_model_record_alternative(alt_beat0, alt_mask0) != 0;
+        item.alt_beat0 = alt_beat0;
+        item.alt_mask0 = alt_mask0;
         expected.push_back(item);
       end
       while (eqr_model_pop_capture(
