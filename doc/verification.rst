@@ -84,6 +84,30 @@ the cycle of a swap, also when the swap waits for windows in flight. Each
 scenario prints in how many cycles ``irq_o`` was checked and in how many it
 was left unchecked (see `Known weaknesses`_).
 
+Every register read is checked where the specification fixes its value. This
+includes STATUS after a HALT, whose PC field holds the HALT's address, and
+CTRL, which reads 0. Only the PC of a running program is left unchecked in the
+cycles where the model cannot place the execute stage.
+
+The interface specification leaves one outcome free. A window not judged
+COLLISION whose first sample is in the jump cycle or one of the two cycles
+after it either opens flagged TIMEBASE or retires as a TIMEBASE null window.
+The model predicts the null record and hands the opened form to the scoreboard
+as a second accepted form, with type, tone, shot id, the TIMEBASE flag, the
+cause flags and the decision cycle compared and the rest left out, as on any
+TIMEBASE result. Every tone of the window must take the same form. The counters
+that an opened window would move (OUTLIER and GUARD, and OVERRANGE or GAP when
+its samples carry them) are left unchecked until they are cleared, and so is
+STATUS until the opened window's last result would be in the slots. Each
+scenario prints how many records took the opened form.
+
+The model retires a COLLISION window that is still queued at a timebase jump
+with the windows that the jump retires, in the second cycle after the jump
+cycle, unless its first sample was on the port before the jump. A window whose
+first sample comes while a window from before a jump is still open is a
+COLLISION null window. The model retires it in the cycle after its first ADC
+cycle, as if it had opened, which the specification does not state.
+
 Mutants
 -------
 
@@ -386,6 +410,33 @@ on record order, counters or program outcome.
        pass is checked for its path, its RTIME and the cycle of its
        successor, every abort for its cause and address, and every
        ``policy_target`` for a reset counter
+   * - ``collision_jump_leave``
+     - A COLLISION window queued behind an open window when the timebase
+       jumps 14, 1 and 0 cycles before its first ADC cycle and 1 cycle after
+       it. The COLLISION counter is read on every access phase from 1 to 8
+       cycles after the jump. The window leaves in the second cycle after the
+       jump, or in the cycle after its first ADC cycle when that came first
+   * - ``peer_disable_timeout``
+     - A peer WAIT with t = 10 and no frame, with PEER_ENABLE reading 0 from
+       9, 10, 11 and 12 cycles after the WAIT starts. The first two abort
+       with cause PROGRAM at the WAIT, and the last two take the timeout
+       path, which a TRIG at RTIME + 3 shows
+   * - ``status_after_halt``
+     - STATUS on every access phase after START, through the HALT of a short
+       program, with the PC of the HALT from 2 cycles after it executes, and
+       CTRL reading 0
+   * - ``window_after_jump_open``
+     - A window armed after a jump whose first sample comes inside a window
+       open across the jump, on its last sample and on the sample after it.
+       The first two are COLLISION null windows and the last opens back to
+       back. A WAIT on each and a later window show the outcome
+   * - ``jump_window_free``
+     - With DELAY 0, a window whose first sample is in the jump cycle or one
+       of the two cycles after it, armed 3 to 0 cycles before the jump, and
+       two windows starting 3 cycles after it. Either outcome is accepted for
+       the first four, and every tone of a window must take the same one.
+       The scenario prints which outcome the design took. A WAIT on the
+       window takes the flagged path in both
 
 Known weaknesses
 ^^^^^^^^^^^^^^^^
@@ -405,6 +456,13 @@ in the second cycle after the cycle in which the flush takes effect. Up to a
 restart this cycle shows only in when the records of the flushed shots start,
 so ``window_flush_armed`` is the only scenario that checks it, through the
 MEASURE that finds eight shots armed.
+
+While the outcome of a window at a jump is free, the model does not follow a
+NEXT_SHOT write, a swap that applies or a later window whose first sample falls
+inside that window, because each depends on the outcome. It prints a message
+for each, and the COLLISION counter is left unchecked for such a window. A
+capture on the window itself is not followed either. The model prints a
+message for it, and no scenario sets one.
 
 No scenario covers a window whose readout trigger is discarded and whose
 first sample comes in the cycle straight after the flush takes effect, before

@@ -241,6 +241,8 @@ static void free_outcome(int index, int64_t first_tick) {
   }
   eqr_counter_uncertain(ERR_OUTLIER);
   eqr_counter_uncertain(ERR_GUARD);
+  if (w->capture)
+    fprintf(stderr, "model: capture of shot %u, whose outcome at a jump is free, is not followed\n", w->shot);
 
   int64_t busy_until = first_tick + w->length + RESULT_LATENCY;
   if (busy_until > eqr_m.free_busy_until) eqr_m.free_busy_until = busy_until;
