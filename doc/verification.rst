@@ -87,7 +87,11 @@ was left unchecked (see `Known weaknesses`_).
 Every register read is checked where the specification fixes its value. This
 includes STATUS after a HALT, whose PC field holds the HALT's address, and
 CTRL, which reads 0. Only the PC of a running program is left unchecked in the
-cycles where the model cannot place the execute stage.
+cycles where the model cannot place the execute stage. A program access or a
+NEXT_SHOT write fails when STATUS shows the program running in its setup phase
+or its access phase, which after a START written in W is from W + 2 to the
+cycle of the HALT or abort. The model checks every such access, also those
+right after a START, a HALT, an abort or a stop.
 
 The interface specification leaves one outcome free. A window not judged
 COLLISION whose first sample is in the jump cycle or one of the two cycles
@@ -437,6 +441,10 @@ on record order, counters or program outcome.
        the first four, and every tone of a window must take the same one.
        The scenario prints which outcome the design took. A WAIT on the
        window takes the flagged path in both
+   * - ``bus_around_start``
+     - A NEXT_SHOT write, a program write and a program read with their
+       access phases 2 to 6 cycles after a START write, whose program is a
+       HALT. They fail up to 4 cycles after it and are accepted from 5
 
 Known weaknesses
 ^^^^^^^^^^^^^^^^

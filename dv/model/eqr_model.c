@@ -248,10 +248,11 @@ static uint32_t *tone_register(int tone, unsigned offset) {
   return fields[offset / 4];
 }
 
-static int running(void) { return eqr_m.seq_state == SEQ_RUNNING; }
+/* The STATUS state of the setup phase and of the access phase, as two reads would return them */
+static int running(void) {
+  return (eqr_m.view[0].status & 3) == SEQ_RUNNING || (eqr_m.view[1].status & 3) == SEQ_RUNNING;
+}
 
-
-static int seq_settled(void) { return eqr_m.tick > eqr_m.seq_fuzzy_until; }
 
 /* A swap that applies in this cycle is still pending in it */
 static int shadow_write_blocked(void) { return eqr_m.swap_pending || eqr_m.tick == eqr_m.swap_apply_tick; }
@@ -269,7 +270,6 @@ static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
 
   if (addr >= 0x2000 && addr < 0x2000 + 8 * PROG_DEPTH) {
     unsigned index = (addr - 0x2000) / 8;
-    if (!seq_settled()) *check = 0;
     if (running()) {
       *slverr = 1;
       return;
@@ -351,7 +351,6 @@ static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
 
   if (addr >= 0x2000 && addr < 0x2000 + 8 * PROG_DEPTH) {
     unsigned index = (addr - 0x2000) / 8;
-    if (!seq_settled()) *check = 0;
     if (running()) {
       *slverr = 1;
       return;
@@ -420,7 +419,6 @@ static void apb_write(unsigned addr, uint32_t wdata, int *slverr, int *check) {
       return;
     case 0x0010: eqr_m.start_pc = wdata & 0x3FF; return;
     case 0x0014:
-      if (!seq_settled()) *check = 0;
       if (free_busy()) not_followed("a NEXT_SHOT write");
       /* Busy is taken from the setup phase */
       if (running() || eqr_m.view[0].busy) {

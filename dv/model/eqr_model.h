@@ -304,7 +304,6 @@ struct model {
   int swap_pending;
   int64_t swap_request_tick;
   int64_t swap_apply_tick;
-  int64_t seq_fuzzy_until;
   struct event events[EVENT_LIST];
   int event_count;
   unsigned irq_set_bits;

@@ -123,7 +123,6 @@ static void abort_at(int cause, unsigned pc) {
   eqr_m.abort_pc = pc;
   eqr_m.wait_started = 0;
   eqr_m.watch_peer = -1;
-  eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
   eqr_event(eqr_m.tick, -1, 0, IRQ_ABORT);
   eqr_event(eqr_m.tick + 1, ERR_ABORTED, 1, IRQ_ERROR);
   if (cause == CAUSE_LATE) eqr_event(eqr_m.tick + 1, ERR_LATE, 1, IRQ_ERROR);
@@ -169,7 +168,6 @@ void eqr_seq_start(int64_t tick) {
   memset(eqr_m.last_state, 0, sizeof(eqr_m.last_state));
   memset(eqr_m.last_flagged, 0, sizeof(eqr_m.last_flagged));
   eqr_m.tref = eqr_m.rtime = eqr_m.ts;
-  eqr_m.seq_fuzzy_until = tick + 4;
 }
 
 void eqr_seq_stop(int64_t tick) {
@@ -473,7 +471,6 @@ static void execute(void) {
   switch (OP(inst)) {
     case OP_HALT:
       eqr_m.seq_state = SEQ_HALTED;
-      eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
       eqr_m.halt_tick = eqr_m.tick;
       break;
 
@@ -622,7 +619,6 @@ void eqr_seq_cycle(void) {
       eqr_m.seq_state = SEQ_STOPPED;
       eqr_m.pc = pc;
       eqr_m.wait_started = 0;
-      eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
       eqr_event(eqr_m.tick, -1, 0, IRQ_STOPPED);
       discard_triggers(eqr_m.ts + 1, 0);
     }

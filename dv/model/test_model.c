@@ -2468,6 +2468,32 @@ static void test_free_outcome(void) {
   check(!eqr_model_record_alternative(&alt0, &alt_mask), "window N has no alternative");
 }
 
+/* START is written in W and a HALT executes in W + 3. STATUS shows the program running in the cycles
+   W + 2 and W + 3, so an access fails when its setup or access phase is one of them */
+static void test_bus_around_start(void) {
+  printf("host: program and NEXT_SHOT accesses around START and HALT\n");
+  static const int fails[] = {0, 0, 1, 1, 1, 0};
+  for (int access = 1; access <= 5; access++) {
+    for (int kind = 0; kind < 3; kind++) {
+      start_from_reset();
+      uint64_t program[] = {op_word(EQR_OP_HALT)};
+      load_words(program, 1);
+      start_program(0);
+      run(access - 1);
+      uint32_t value = 0;
+      int slverr = 0, checked = 0;
+      int addr = kind == 0 ? (int)EQR_NEXT_SHOT : (int)EQR_PROG(8);
+      eqr_model_apb(bench_ts - 1, kind != 2, addr, 0x1234, &value, &slverr, &checked);
+      run(1);
+      char text[120];
+      snprintf(text, sizeof(text), "%s with its access phase at W + %d %s, checked",
+               kind == 0 ? "NEXT_SHOT write" : kind == 1 ? "program write" : "program read", access,
+               fails[access] ? "fails" : "is accepted");
+      check(slverr == fails[access] && checked, text);
+    }
+  }
+}
+
 static void test_registers(void) {
   printf("registers: read-back and bus errors\n");
   start_from_reset();
@@ -2535,6 +2561,7 @@ int main(void) {
   test_status_after_halt();
   test_window_inside_jumped();
   test_free_outcome();
+  test_bus_around_start();
   eqr_model_report();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

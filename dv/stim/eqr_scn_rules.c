@@ -558,12 +558,69 @@ static void finish_jump_window_free(void) {
          others, FREE_RUNS);
 }
 
+/* START is written in W and its program is a HALT, which executes in W + 3. STATUS shows the program
+   running in W + 2 and W + 3, so a program access or NEXT_SHOT write fails when its setup or access
+   phase is one of them. The earliest access phase after the START write is W + 2. */
+#define BUS_WORD 8
+#define BUS_FIRST 2
+#define BUS_LAST 6
+
+static void build_bus_around_start(void) {
+  default_stim(1, 64);
+  expected_records = 0;
+  uint64_t program[] = {ins_halt()};
+  load_program(program, 1);
+  write_word(EQR_PROG(BUS_WORD), 0x1111111122222222ull);
+  write_reg(EQR_START_PC, 0);
+
+  static const char *const names[3] = {"NEXT_SHOT write", "program write", "program read"};
+  uint32_t next_shot = 0;
+  uint32_t high = 0x11111111u;
+  for (int kind = 0; kind < 3; kind++) {
+    for (int access = BUS_FIRST; access <= BUS_LAST; access++) {
+      int fails = access <= 4;
+      static char line[3 * (BUS_LAST - BUS_FIRST + 1)][80];
+      char *text = line[kind * (BUS_LAST - BUS_FIRST + 1) + access - BUS_FIRST];
+      snprintf(text, 80, "%s with its access phase at W + %d", names[kind], access);
+      note(text);
+      write_reg(EQR_CTRL, EQR_CTRL_START);
+      idle(access - BUS_FIRST);
+      uint32_t data = 0x100u * (uint32_t)kind + (uint32_t)access;
+      if (kind == 0) {
+        if (fails) {
+          expect_error_write(EQR_NEXT_SHOT, data);
+        } else {
+          expect_write_ok(EQR_NEXT_SHOT, data);
+          next_shot = data;
+        }
+      } else if (kind == 1) {
+        if (fails) {
+          expect_error_write(EQR_PROG(BUS_WORD) + 4, data);
+        } else {
+          expect_write_ok(EQR_PROG(BUS_WORD) + 4, data);
+          high = data;
+        }
+      } else if (fails) {
+        expect_error_read(EQR_PROG(BUS_WORD) + 4);
+      } else {
+        expect_reg(EQR_PROG(BUS_WORD) + 4, high, ALL_BITS);
+      }
+      idle(6);
+      expect_reg(EQR_STATUS, EQR_STATE_HALTED, ALL_BITS);
+    }
+  }
+  expect_reg(EQR_NEXT_SHOT, next_shot, ALL_BITS);
+  expect_reg(EQR_PROG(BUS_WORD), 0x22222222u, ALL_BITS);
+  expect_reg(EQR_PROG(BUS_WORD) + 4, high, ALL_BITS);
+}
+
 const struct scenario eqr_rule_scenarios[] = {
     {"collision_jump_leave", build_collision_jump_leave, finish_collision_jump_leave},
     {"peer_disable_timeout", build_peer_disable_timeout, finish_peer_disable_timeout},
     {"status_after_halt", build_status_after_halt, 0},
     {"window_after_jump_open", build_window_after_jump_open, finish_window_after_jump_open},
     {"jump_window_free", build_jump_window_free, finish_jump_window_free},
+    {"bus_around_start", build_bus_around_start, 0},
 };
 
 const int eqr_rule_scenario_count = (int)(sizeof eqr_rule_scenarios / sizeof eqr_rule_scenarios[0]);
