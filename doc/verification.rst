@@ -98,6 +98,34 @@ scenario prints in how many cycles ``irq_o`` was checked and in how many it
 was left unchecked (see `Known weaknesses`_). A scenario can set a limit on
 the unchecked cycles, and it fails above that limit.
 
+Every register read is checked where the specification fixes its value. This
+includes STATUS after a HALT, whose PC field holds the HALT's address, and
+CTRL, which reads 0. Only the PC of a running program is left unchecked in the
+cycles where the model cannot place the execute stage. A program access or a
+NEXT_SHOT write fails when STATUS shows the program running in its setup phase
+or its access phase, which after a START written in W is from W + 2 to the
+cycle of the HALT or abort. The model checks every such access, also those
+right after a START, a HALT, an abort or a stop.
+
+The interface specification leaves one outcome free. A window not judged
+COLLISION whose first sample is in the jump cycle or one of the two cycles
+after it either opens flagged TIMEBASE or retires as a TIMEBASE null window.
+The model predicts the null record and hands the opened form to the scoreboard
+as a second accepted form, with type, tone, shot id, the TIMEBASE flag, the
+cause flags and the decision cycle compared and the rest left out, as on any
+TIMEBASE result. Every tone of the window must take the same form. The counters
+that an opened window would move (OUTLIER and GUARD, and OVERRANGE or GAP when
+its samples carry them) are left unchecked until they are cleared, and so is
+STATUS until the opened window's last result would be in the slots. Each
+scenario prints how many records took the opened form.
+
+The model retires a COLLISION window that is still queued at a timebase jump
+with the windows that the jump retires, in the second cycle after the jump
+cycle, unless its first sample was on the port before the jump. A window whose
+first sample comes while a window from before a jump is still open is a
+COLLISION null window. The model retires it in the cycle after its first ADC
+cycle, as if it had opened, which the specification does not state.
+
 Mutants
 -------
 
@@ -495,6 +523,37 @@ on record order, counters or program outcome.
        pass is checked for its path, its RTIME and the cycle of its
        successor, every abort for its cause and address, and every
        ``policy_target`` for a reset counter
+   * - ``collision_jump_leave``
+     - A COLLISION window queued behind an open window when the timebase
+       jumps 14, 1 and 0 cycles before its first ADC cycle and 1 cycle after
+       it. The COLLISION counter is read on every access phase from 1 to 8
+       cycles after the jump. The window leaves in the second cycle after the
+       jump, or in the cycle after its first ADC cycle when that came first
+   * - ``peer_disable_timeout``
+     - A peer WAIT with t = 10 and no frame, with PEER_ENABLE reading 0 from
+       9, 10, 11 and 12 cycles after the WAIT starts. The first two abort
+       with cause PROGRAM at the WAIT, and the last two take the timeout
+       path, which a TRIG at RTIME + 3 shows
+   * - ``status_after_halt``
+     - STATUS on every access phase after START, through the HALT of a short
+       program, with the PC of the HALT from 2 cycles after it executes, and
+       CTRL reading 0
+   * - ``window_after_jump_open``
+     - A window armed after a jump whose first sample comes inside a window
+       open across the jump, on its last sample and on the sample after it.
+       The first two are COLLISION null windows and the last opens back to
+       back. A WAIT on each and a later window show the outcome
+   * - ``jump_window_free``
+     - With DELAY 0, a window whose first sample is in the jump cycle or one
+       of the two cycles after it, armed 3 to 0 cycles before the jump, and
+       two windows starting 3 cycles after it. Either outcome is accepted for
+       the first four, and every tone of a window must take the same one.
+       The scenario prints which outcome the design took. A WAIT on the
+       window takes the flagged path in both
+   * - ``bus_around_start``
+     - A NEXT_SHOT write, a program write and a program read with their
+       access phases 2 to 6 cycles after a START write, whose program is a
+       HALT. They fail up to 4 cycles after it and are accepted from 5
 
 Known weaknesses
 ^^^^^^^^^^^^^^^^
@@ -516,6 +575,13 @@ restart this cycle shows in STATUS.busy, which ``window_flush_first_abort``
 and ``window_flush_first_stop`` read in the cycles after the flush, and in
 when the records of the flushed shots start, which ``window_flush_armed``
 checks through the MEASURE that finds eight shots armed.
+
+While the outcome of a window at a jump is free, the model does not follow a
+NEXT_SHOT write, a swap that applies or a later window whose first sample falls
+inside that window, because each depends on the outcome. It prints a message
+for each, and the COLLISION counter is left unchecked for such a window. A
+capture on the window itself is not followed either. The model prints a
+message for it, and no scenario sets one.
 
 A window whose first sample comes in the flush cycle or earlier has a
 readout trigger that left before the flush, so it is always kept. With a

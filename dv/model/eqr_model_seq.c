@@ -61,7 +61,6 @@ void eqr_seq_reset(void) {
   eqr_m.next_shot = 0;
   eqr_m.last_measure_tick = -100;
   eqr_m.last_irq_tick = -100;
-  eqr_m.ever_started = 0;
   memset(eqr_m.slots, 0, sizeof(eqr_m.slots));
   eqr_m.trig_count = 0;
   eqr_m.trig_out_count = 0;
@@ -124,7 +123,6 @@ static void abort_at(int cause, unsigned pc) {
   eqr_m.abort_pc = pc;
   eqr_m.wait_started = 0;
   eqr_m.watch_peer = -1;
-  eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
   eqr_event(eqr_m.tick, -1, 0, IRQ_ABORT);
   eqr_event(eqr_m.tick + 1, ERR_ABORTED, 1, IRQ_ERROR);
   if (cause == CAUSE_LATE) eqr_event(eqr_m.tick + 1, ERR_LATE, 1, IRQ_ERROR);
@@ -155,7 +153,6 @@ void eqr_seq_start(int64_t tick) {
   eqr_m.first_exec_tick = tick + 3;
   eqr_m.seq_state = SEQ_RUNNING;
   eqr_m.cause = CAUSE_NONE;
-  eqr_m.ever_started = 1;
   eqr_m.pc = eqr_m.start_pc & (PROG_DEPTH - 1);
   eqr_m.exec_tick = tick + 3;
   eqr_m.tref_load_tick = tick + 1;
@@ -171,7 +168,6 @@ void eqr_seq_start(int64_t tick) {
   memset(eqr_m.last_state, 0, sizeof(eqr_m.last_state));
   memset(eqr_m.last_flagged, 0, sizeof(eqr_m.last_flagged));
   eqr_m.tref = eqr_m.rtime = eqr_m.ts;
-  eqr_m.seq_fuzzy_until = tick + 4;
 }
 
 void eqr_seq_stop(int64_t tick) {
@@ -456,11 +452,9 @@ static void do_wait(uint64_t inst) {
     eqr_m.bits = eqr_m.leak = 0;
     eqr_m.flagacc = 1;
     eqr_m.rtime = (int64_t)(((uint64_t)eqr_m.ts + 1) & TS_MASK);
+
+    /* The peer's enable was checked in this cycle already, and the span ends at the timeout */
     advance(F_TIMEOUT_TARGET(inst), start + (int64_t)F_T(inst) + 2);
-    eqr_m.watch_bits = eqr_m.bits;
-    eqr_m.watch_leak = eqr_m.leak;
-    eqr_m.watch_flagacc = eqr_m.flagacc;
-    watch_peer(inst, wait_pc, eqr_m.rep);
     return;
   }
   eqr_m.exec_tick = eqr_m.tick + 1;
@@ -477,7 +471,6 @@ static void execute(void) {
   switch (OP(inst)) {
     case OP_HALT:
       eqr_m.seq_state = SEQ_HALTED;
-      eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
       eqr_m.halt_tick = eqr_m.tick;
       break;
 
@@ -626,7 +619,6 @@ void eqr_seq_cycle(void) {
       eqr_m.seq_state = SEQ_STOPPED;
       eqr_m.pc = pc;
       eqr_m.wait_started = 0;
-      eqr_m.seq_fuzzy_until = eqr_m.tick + 3;
       eqr_event(eqr_m.tick, -1, 0, IRQ_STOPPED);
       discard_triggers(eqr_m.ts + 1, 0);
     }

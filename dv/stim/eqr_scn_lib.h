@@ -152,6 +152,8 @@ extern const struct scenario eqr_guard_scenarios[];
 extern const int eqr_guard_scenario_count;
 extern const struct scenario eqr_opening_scenarios[];
 extern const int eqr_opening_scenario_count;
+extern const struct scenario eqr_rule_scenarios[];
+extern const int eqr_rule_scenario_count;
 
 /* Checks and the op list */
 void check(int condition, const char *what);
