@@ -627,7 +627,8 @@ cycle counts as armed after the jump. In the cycle of the discard, the queued
 windows become null before the window of a MEASURE in that cycle is judged, so
 it does not collide with them. Only one window can be open, so a window whose
 first sample comes while a window from before the jump is still open is a
-COLLISION null window.
+COLLISION null window. It leaves the queue in cycle F + 1, as a window that
+opens does.
 
 An ADC overrange bit in a cycle with ``adc_valid_i`` low is ignored, and
 those samples count as missing.
@@ -667,7 +668,8 @@ takes no shot id, arms nothing and makes no record.
 
 A window not judged COLLISION whose first sample is in the jump cycle or one of
 the two cycles after it either opens, flagged TIMEBASE, or retires as a
-TIMEBASE null window. Which one is free, and its COLLISION, OUTLIER and GUARD
+TIMEBASE null window. Which one is free, and its COLLISION, OUTLIER, GUARD,
+OVERRANGE and GAP
 counts follow the outcome.
 
 Sequencer

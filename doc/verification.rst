@@ -581,7 +581,9 @@ NEXT_SHOT write, a swap that applies or a later window whose first sample falls
 inside that window, because each depends on the outcome. It prints a message
 for each, and the COLLISION counter is left unchecked for such a window. A
 capture on the window itself is not followed either. The model prints a
-message for it, and no scenario sets one.
+message for it, and no scenario sets one. The design retired the window as a
+TIMEBASE null window in every free run of ``jump_window_free``, so the
+scoreboard's accepted opened form has not been exercised at the top level.
 
 A window whose first sample comes in the flush cycle or earlier has a
 readout trigger that left before the flush, so it is always kept. With a
