@@ -669,8 +669,7 @@ takes no shot id, arms nothing and makes no record.
 A window not judged COLLISION whose first sample is in the jump cycle or one of
 the two cycles after it either opens, flagged TIMEBASE, or retires as a
 TIMEBASE null window. Which one is free, and its COLLISION, OUTLIER, GUARD,
-OVERRANGE and GAP
-counts follow the outcome.
+OVERRANGE and GAP counts follow the outcome.
 
 Sequencer
 ---------
