@@ -1016,3 +1016,48 @@ findings, and each names the change and the run that covers it.
      - The pair rule excludes a window discarded by then, which leaves as a
        null window at the head does.
      - ``window-test``
+   * - T13
+     - The reference model let a COLLISION window queued at a timebase jump
+       leave in the cycle after the jump, one cycle ahead of the windows the
+       jump retires, and counted it one cycle early.
+     - low
+     - The model retires it with the other queued windows in the discard cycle.
+     - ``model-test``, ``tb:collision_jump_leave``
+   * - T14
+     - The reference model checked a peer's enable bit up to the cycle before
+       the next instruction also after a WAIT on that peer had timed out, one
+       cycle past its timeout cycle.
+     - low
+     - The model stops the check at the timeout cycle.
+     - ``model-test``, ``tb:peer_disable_timeout``
+   * - T15
+     - The reference model fixed the outcome of a window whose first sample is
+       within two cycles of a timebase jump as a TIMEBASE null window, where
+       the specification leaves it free.
+     - low
+     - The scoreboard accepts either outcome, and the counters that depend on
+       it are left unchecked until cleared. The design took the null outcome in
+       every run, so the opened form has not been exercised.
+     - ``model-test``, ``tb:jump_window_free``
+   * - T16
+     - The reference model left STATUS after HALT and every read of CTRL
+       unchecked.
+     - low
+     - Both are checked.
+     - ``model-test``, ``tb:status_after_halt``
+   * - T17
+     - The reference model left program accesses and NEXT_SHOT writes unchecked
+       for several cycles around START and HALT, and its own values there did
+       not follow the running state of STATUS.
+     - medium
+     - An access fails exactly while STATUS shows the program running in its
+       setup or access phase, and every such access is checked.
+     - ``model-test``, ``tb:bus_around_start``
+   * - T18
+     - The reference model opened a window late, with a real result, when its
+       first sample came while a window from before a timebase jump was still
+       open.
+     - medium
+     - The model makes it a COLLISION null window that leaves in F + 1, and the
+       specification gives that cycle.
+     - ``model-test``, ``tb:window_after_jump_open``
