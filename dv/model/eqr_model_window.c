@@ -223,9 +223,13 @@ void eqr_window_discard(int index, unsigned cause) {
    opened window would move, and STATUS.busy up to its last result, are left unchecked. */
 static void free_outcome(int index, int64_t first_tick) {
   struct window *w = eqr_window_at(index);
+
+  /* Compare on the new timebase, on which the samples left to a window open across the jump follow on from
+     this cycle. Its own first sample is on the old one and says nothing about when it ends. */
   if (eqr_m.open_window >= 0) {
     const struct window *open = eqr_window_at(eqr_m.open_window);
-    if (open->n0 + 4 * (int64_t)open->length > w->n0) return;
+    int64_t open_last = 4 * eqr_m.ts + 4 * (int64_t)open->length - open->pos - 1;
+    if (open_last >= w->n0) return;
   }
 
   uint64_t mask = 0xFull | (0x7ull << 4) | (0xFFFFull << 8) | (0xFFFFull << 48) |

@@ -2569,6 +2569,44 @@ static void test_free_outcome(void) {
   check(!eqr_model_record_alternative(&alt0, &alt_mask), "window N has no alternative");
 }
 
+/* The same window V behind window A of MAX_WINDOW cycles, which opens before the jump and runs on across it.
+   V was not judged against A on the new timebase, but its first sample comes while A is still open, so it
+   cannot open and has no opened form. */
+static void test_free_outcome_behind_open(void) {
+  printf("windows: no opened form for a window whose first sample comes while a window from before a jump is open\n");
+  start_from_reset();
+  load_calibration(0);
+  apb(1, EQR_DELAY, 0, NULL);
+  apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+  run(10);
+  uint64_t program[] = {setref_now(0),
+                        measure_at(4, 0, 2, MAX_WINDOW),
+                        waituntil(10),
+                        measure_at(13 + FREE_SHIFT, 0, 0, 32),
+                        measure_at(14 + FREE_SHIFT, 0, 1, 32),
+                        waituntil(1000),
+                        op_word(EQR_OP_HALT)};
+  load_words(program, 7);
+  int64_t start_ts = start_program(0);
+  run((int)(start_ts + 14 - bench_ts));
+  bench_ts += FREE_SHIFT;
+  run(10);
+
+  int checked = 0;
+  read_checked(EQR_STATUS, &checked);
+  check(checked, "STATUS at J + 10 is checked, because busy does not depend on V");
+  run(MAX_WINDOW + 40);
+
+  uint64_t beat0, beat1, mask0, alt0, alt_mask;
+  check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 28) & FLAG_TIMEBASE) && ((beat0 >> 39) & 0x1FF) ==
+            MAX_WINDOW - 1,
+        "window A ran to its length, flagged TIMEBASE");
+  check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 28) & 0x7FF) == FLAG_TIMEBASE && beat1 == 0,
+        "window V predicted as a TIMEBASE null window");
+  check(!eqr_model_record_alternative(&alt0, &alt_mask), "window V has no opened form");
+  check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 28) & 0x7FF) == FLAG_TIMEBASE, "window N null");
+}
+
 /* START is written in W and a HALT executes in W + 3. STATUS shows the program running in the cycles
    W + 2 and W + 3, so an access fails when its setup or access phase is one of them */
 static void test_bus_around_start(void) {
@@ -2663,6 +2701,7 @@ int main(void) {
   test_status_after_halt();
   test_window_inside_jumped();
   test_free_outcome();
+  test_free_outcome_behind_open();
   test_bus_around_start();
   eqr_model_report();
   printf("%d passed, %d failed\n", passed, failed);
