@@ -29,6 +29,10 @@ package eqr_tb_scoreboard_pkg;
     int unmatched_age;
     int alternatives;
 
+    // Form taken by the window of free outcome whose records are arriving
+    int free_shot;
+    bit free_opened;
+
     // Record and capture order on the stream
     int record_headers;
     int records_whole;
@@ -51,6 +55,7 @@ package eqr_tb_scoreboard_pkg;
 
     function new(int num_tones);
       this.num_tones = num_tones;
+      free_shot = -1;
     endfunction
 
     function void clear_counts();
@@ -76,6 +81,7 @@ package eqr_tb_scoreboard_pkg;
       record_headers = 0;
       records_whole = 0;
       record_due = 1'b0;
+      free_shot = -1;
     endfunction
 
     function bit empty(eqr_tb_axis sink);
@@ -170,12 +176,61 @@ package eqr_tb_scoreboard_pkg;
                           ));
     endfunction
 
+    // Check the fields that every opened result holds
+    function bit opened_shape(logic [63:0] beat0, logic [63:0] alt_beat0);
+      logic [8:0] cycle;
+      logic [8:0] last;
+      logic [1:0] state;
+      logic [1:0] confidence;
+      logic [10:0] flags;
+      cycle = beat0[47:39];
+      last = alt_beat0[47:39];
+      state = beat0[25:24];
+      confidence = beat0[27:26];
+      flags = beat0[38:28];
+      if (flags[10]) return cycle < last && confidence == 2'd3 && state < 2'd2 && flags[5:3] == 3'b000;
+      return cycle == last && (flags[5] == (confidence == 2'd0)) && (state != 2'd3 || flags[5]);
+    endfunction
+
     function void compare(eqr_tb_record_t record, eqr_tb_expected_record_t item, longint now);
       int error_i;
       int error_q;
+      bit primary;
+      bit opened;
+      int shot;
+      string taken;
+      string earlier;
+
+      // Take the predicted form whenever it matches, so that a null record keeps its full check
+      primary = ((record.beat0 ^ item.beat0) & item.mask0) == 64'h0 &&
+          deviation(record.beat1[31:0], item.beat1[31:0]) <= item.tolerance &&
+          deviation(record.beat1[63:32], item.beat1[63:32]) <= item.tolerance;
+      opened = item.alt_valid && !primary &&
+          ((record.beat0 ^ item.alt_beat0) & item.alt_mask0) == 64'h0 &&
+          opened_shape(record.beat0, item.alt_beat0);
+
+      // Hold every tone of a window of free outcome to one form
+      shot = int'(record.beat0[23:8]);
+      if (item.alt_valid && free_shot == shot && free_opened != opened) begin
+        taken   = "null";
+        earlier = "opened";
+        if (opened) begin
+          taken   = "opened";
+          earlier = "null";
+        end
+        eqr_tb_log::error($sformatf(
+                          "record 0x%016h took the %s form, while earlier tones of shot %0d took the %s form",
+                          record.beat0,
+                          taken,
+                          shot,
+                          earlier
+                          ));
+      end
+      free_shot = item.alt_valid ? shot : -1;
+      free_opened = opened;
 
       // Accept the second form where the specification leaves the outcome free
-      if (item.alt_valid && ((record.beat0 ^ item.alt_beat0) & item.alt_mask0) == 64'h0) begin
+      if (opened) begin
         eqr_scn_record(record.beat0, record.beat1, item.alt_beat0, record.beat1, item.alt_mask0,
                        IDEAL_UNKNOWN, 0.0, 0.0, now);
         compared++;
