@@ -301,8 +301,9 @@ static void classify(struct flush_plan *plan) {
         window->kind = KIND_REAL;
         ready = window->first + 1;
       } else {
+        /* A discarded window is null in the queue from the second cycle after the flush */
         window->kind = KIND_ABORTED;
-        ready = window->exec + 3 > plan->at + 1 ? window->exec + 3 : plan->at + 1;
+        ready = window->exec + 3 > plan->at + 2 ? window->exec + 3 : plan->at + 2;
       }
     } else {
       window->left = window->t <= plan->at;
@@ -960,7 +961,7 @@ static void build_window_flush_discard(void) {
 }
 
 /* Restart into the count of eight armed shots after a flush. The flushed windows leave the window queue as
-   ABORTED null windows from the cycle after the flush, one per cycle, and their records start as the record
+   ABORTED null windows from the second cycle after the flush, one per cycle, and their records start as the record
    builder allows. The restarted program arms shots until a MEASURE finds eight armed. That MEASURE executes
    in the fourth cycle after the start of the last record of the flushed shot that frees it, so a head that
    leaves a cycle late moves the marker behind it by a cycle. The cable delay is 0, so a window starts in
