@@ -113,7 +113,15 @@ after it either opens flagged TIMEBASE or retires as a TIMEBASE null window.
 The model predicts the null record and hands the opened form to the scoreboard
 as a second accepted form, with type, tone, shot id, the TIMEBASE flag, the
 cause flags and the decision cycle compared and the rest left out, as on any
-TIMEBASE result. Every tone of the window must take the same form. The counters
+TIMEBASE result. The scoreboard takes the null form whenever the record matches
+it in full, IQ included. It accepts the opened form only when the record is
+shaped as a real result: a full result at cycle L - 1 that carries GUARD
+exactly when its confidence code is 0 and always on state NONE, or an early
+result before cycle L - 1 with state 0 or 1, code 3 and no GUARD, OUTLIER or
+SATURATED. Every tone of the window must take the same form, and the
+scoreboard checks this on every record. No opened form is offered when a
+window open across the jump still has samples to come at the window's first
+sample, counted on the new timebase, because the window cannot open then. The counters
 that an opened window would move (OUTLIER and GUARD, and OVERRANGE or GAP when
 its samples carry them) are left unchecked until they are cleared, and so is
 STATUS until the opened window's last result would be in the slots. Each
@@ -124,7 +132,8 @@ with the windows that the jump retires, in the second cycle after the jump
 cycle, unless its first sample was on the port before the jump. A window whose
 first sample comes while a window from before a jump is still open is a
 COLLISION null window. The model retires it in the cycle after its first ADC
-cycle, as if it had opened, which the specification does not state.
+cycle, as a window that opens leaves (interface specification, section Null
+windows).
 
 Mutants
 -------
@@ -584,6 +593,24 @@ capture on the window itself is not followed either. The model prints a
 message for it, and no scenario sets one. The design retired the window as a
 TIMEBASE null window in every free run of ``jump_window_free``, so the
 scoreboard's accepted opened form has not been exercised at the top level.
+
+The opened form leaves OVERRANGE and GAP unchecked even on a tone without
+early decision, where any other TIMEBASE result has them compared, because the
+model hands the form out at the jump, before the window's samples arrive. The
+model marks OUTLIER and GUARD unchecked at the jump, and OVERRANGE and GAP at
+the window's last sample, in both cases before an opened window would count
+them. A counter clear or a W1C write of IRQ_STATUS.ERROR in between makes them
+checked again, so an opened window would then fail the run. The model also
+follows only the null outcome in the result slots and in the cycles in which
+the window's records start, so an opened window can fail a WAIT on it or the
+record order check. While the span lasts, the whole of STATUS is left
+unchecked, not only the busy and swap pending bits that depend on the outcome.
+
+A window armed before a jump whose first sample, on the new timebase, comes in
+the jump cycle or one of the two after it while a window from before the jump
+is still open can open in neither case. The interface specification does not
+say whether it then retires as a COLLISION or a TIMEBASE null window. The model
+predicts TIMEBASE, and no scenario sets this case up.
 
 A window whose first sample comes in the flush cycle or earlier has a
 readout trigger that left before the flush, so it is always kept. With a
