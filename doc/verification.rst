@@ -570,13 +570,15 @@ Known weaknesses
 The model does not follow a result with TIMEBASE, or one whose window read a
 kernel entry that was not written since power-up. Its state, confidence code
 and discriminator flags are not compared, and because the model cannot tell
-whether it counted as OUTLIER or GUARD, ``irq_o`` and IRQ_STATUS.ERROR are left
-unchecked until a W1C write clears IRQ_STATUS.ERROR, and the OUTLIER and GUARD
-counters until each is cleared. ``capture_unaligned``, ``capture_stall``,
-``capture_back_to_back`` and ``stream_share`` write no kernel, so none of
-their records is followed and ``irq_o`` is left unchecked in most of their
-cycles. ``capture_calibrated`` runs the same capture cases with every kernel
-written, follows all of its records and checks ``irq_o`` in every cycle.
+whether it counted as OUTLIER or GUARD, IRQ_STATUS is left unchecked until a
+W1C write clears IRQ_STATUS.ERROR, and the OUTLIER and GUARD counters until
+each is cleared. ``irq_o`` is left unchecked over the same span only in the
+cycles in which IRQ_ENABLE holds ERROR. ``capture_unaligned``,
+``capture_stall``, ``capture_back_to_back`` and ``stream_share`` write no
+kernel, so none of their records is followed. They leave ERROR disabled, so
+``irq_o`` is still checked in every cycle. ``capture_calibrated`` runs the
+same capture cases with every kernel written and ERROR enabled, follows all
+of its records and checks ``irq_o`` in every cycle.
 
 A window whose readout trigger an abort or a host stop discards becomes null
 in the second cycle after the cycle in which the flush takes effect. Up to a

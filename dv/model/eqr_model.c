@@ -130,6 +130,7 @@ static void capture_view(void) {
   view->busy = eqr_m.busy_now;
   view->irq_status = eqr_m.irq_status;
   view->irq_certain = !eqr_m.irq_status_unknown;
+  view->irq_unknown = eqr_m.irq_status_unknown;
   view->irq_enable = eqr_m.irq_enable;
   view->irq_code = eqr_m.irq_code;
   view->next_shot = eqr_m.next_shot;
@@ -549,7 +550,9 @@ int eqr_model_record_age(void) {
 int eqr_model_irq(void) {
   if (!initialised || eqr_m.released < 2) return 0;
   const struct host_view *view = &eqr_m.view[1];
-  if (!view->irq_certain || (eqr_m.irq_status_unknown & eqr_m.irq_enable)) return -1;
+
+  /* A status bit the model cannot follow matters only while it is enabled */
+  if ((view->irq_unknown & view->irq_enable) || (eqr_m.irq_status_unknown & eqr_m.irq_enable)) return -1;
   return (view->irq_status & view->irq_enable) != 0;
 }
 

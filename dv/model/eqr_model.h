@@ -267,6 +267,7 @@ struct host_view {
   int busy;
   unsigned irq_status;
   int irq_certain;
+  unsigned irq_unknown;
   unsigned irq_enable;
   uint32_t irq_code;
   uint16_t next_shot;

@@ -2607,6 +2607,36 @@ static void test_free_outcome_behind_open(void) {
   check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 28) & 0x7FF) == FLAG_TIMEBASE, "window N null");
 }
 
+/* ERROR is left open after the free outcome of a window at a jump, so irq_o is predicted only while ERROR
+   is disabled */
+static void test_irq_with_error_open(void) {
+  printf("host: irq_o while IRQ_STATUS.ERROR is left open\n");
+  start_from_reset();
+  load_calibration(0);
+  apb(1, EQR_DELAY, 0, NULL);
+  apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+  run(10);
+  uint64_t program[] = {setref_now(0), waituntil(10), measure_at(13 + FREE_SHIFT, 0, 0, 32), waituntil(1000),
+                        op_word(EQR_OP_HALT)};
+  load_words(program, 5);
+  apb(1, EQR_IRQ_ENABLE, EQR_IRQ_HALT, NULL);
+  int64_t start_ts = start_program(0);
+  run((int)(start_ts + 14 - bench_ts));
+  bench_ts += FREE_SHIFT;
+  run(10);
+
+  int checked = 1;
+  read_checked(EQR_IRQ_STATUS, &checked);
+  check(!checked, "IRQ_STATUS not checked while ERROR is open");
+  check(eqr_model_irq() == 0, "irq_o predicted low with only HALT enabled");
+  apb(1, EQR_IRQ_ENABLE, EQR_IRQ_HALT | EQR_IRQ_ERROR, NULL);
+  run(3);
+  check(eqr_model_irq() == -1, "irq_o not predicted with ERROR enabled");
+  apb(1, EQR_IRQ_ENABLE, EQR_IRQ_HALT, NULL);
+  run(3);
+  check(eqr_model_irq() == 0, "irq_o predicted again once ERROR is disabled");
+}
+
 /* START is written in W and a HALT executes in W + 3. STATUS shows the program running in the cycles
    W + 2 and W + 3, so an access fails when its setup or access phase is one of them */
 static void test_bus_around_start(void) {
@@ -2702,6 +2732,7 @@ int main(void) {
   test_window_inside_jumped();
   test_free_outcome();
   test_free_outcome_behind_open();
+  test_irq_with_error_open();
   test_bus_around_start();
   eqr_model_report();
   printf("%d passed, %d failed\n", passed, failed);

@@ -200,14 +200,13 @@ this list, and no scenario is listed as known failing.
   after global routing. The present RTL has +1.658 ns there before placement,
   as before, and has not been laid out. The specification takes LATE from
   the port timestamp of the execute cycle, so it cannot be registered.
-- The testbench leaves `irq_o`, IRQ_STATUS.ERROR and the OUTLIER and GUARD
-  counters unchecked after a result that the model does not follow (one with
+- The testbench leaves IRQ_STATUS and the OUTLIER and GUARD counters
+  unchecked after a result that the model does not follow (one with
   TIMEBASE, or one whose window read a kernel entry never written since
-  power-up), until software clears them. `capture_unaligned`,
-  `capture_stall`, `capture_back_to_back` and `stream_share` write no kernel,
-  so `irq_o` is unchecked in most of their cycles. `capture_calibrated` runs
-  the same capture cases with kernels written and checks `irq_o` in every
-  cycle (verification document, section Known weaknesses).
+  power-up), until software clears them, and `irq_o` too while ERROR is
+  enabled. `capture_calibrated` runs the capture cases with kernels written
+  and ERROR enabled and checks `irq_o` in every cycle (verification
+  document, section Known weaknesses).
 - The link's rule for frames around a timebase jump assumes that every peer
   sees the jump in the same cycle as this block and that each port's delay
   in `PEER_DELAY` is set to the delay of its link (interface specification,
