@@ -101,11 +101,12 @@ the unchecked cycles, and it fails above that limit.
 Every register read is checked where the specification fixes its value. This
 includes STATUS after a HALT, whose PC field holds the HALT's address, and
 CTRL, which reads 0. Only the PC of a running program is left unchecked in the
-cycles where the model cannot place the execute stage. A program access or a
-NEXT_SHOT write fails when STATUS shows the program running in its setup phase
-or its access phase, which after a START written in W is from W + 2 to the
-cycle of the HALT or abort. The model checks every such access, also those
-right after a START, a HALT, an abort or a stop.
+cycles where the model cannot place the execute stage, and the rest of such a
+STATUS read is compared. A program access or a NEXT_SHOT write fails when
+STATUS shows the program running in its setup phase or its access phase, which
+after a START written in W is from W + 2 to the cycle of the HALT or abort. The
+model checks every such access, also those right after a START, a HALT, an
+abort or a stop.
 
 The interface specification leaves one outcome free. A window not judged
 COLLISION whose first sample is in the jump cycle or one of the two cycles
@@ -118,14 +119,15 @@ it in full, IQ included. It accepts the opened form only when the record is
 shaped as a real result: a full result at cycle L - 1 that carries GUARD
 exactly when its confidence code is 0 and always on state NONE, or an early
 result before cycle L - 1 with state 0 or 1, code 3 and no GUARD, OUTLIER or
-SATURATED. Every tone of the window must take the same form, and the
-scoreboard checks this on every record. No opened form is offered when a
-window open across the jump still has samples to come at the window's first
-sample, counted on the new timebase, because the window cannot open then. The counters
-that an opened window would move (OUTLIER and GUARD, and OVERRANGE or GAP when
-its samples carry them) are left unchecked until they are cleared, and so is
-STATUS until the opened window's last result would be in the slots. Each
-scenario prints how many records took the opened form.
+SATURATED. Every tone of the window must take the same form, and the scoreboard
+checks this on every record. No opened form is offered when a window open
+across the jump still has samples to come at the window's first sample, counted
+on the new timebase, because the window cannot open then. The counters that an
+opened window would move (OUTLIER and GUARD, and OVERRANGE or GAP when its
+samples carry them) are left unchecked until they are cleared, and so are the
+busy and swap pending bits of STATUS until the opened window's last result
+would be in the slots. Each scenario prints how many records took the opened
+form.
 
 The model retires a COLLISION window that is still queued at a timebase jump
 with the windows that the jump retires, in the second cycle after the jump
@@ -605,8 +607,7 @@ them. A counter clear or a W1C write of IRQ_STATUS.ERROR in between makes them
 checked again, so an opened window would then fail the run. The model also
 follows only the null outcome in the result slots and in the cycles in which
 the window's records start, so an opened window can fail a WAIT on it or the
-record order check. While the span lasts, the whole of STATUS is left
-unchecked, not only the busy and swap pending bits that depend on the outcome.
+record order check.
 
 A window armed before a jump whose first sample, on the new timebase, comes in
 the jump cycle or one of the two after it while a window from before the jump

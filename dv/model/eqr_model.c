@@ -264,10 +264,15 @@ static int log2_window(void) {
   return bits;
 }
 
+static uint32_t read_mask = 0xFFFFFFFFu;
+
+uint32_t eqr_model_read_mask(void) { return read_mask; }
+
 static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
   *rdata = 0;
   *slverr = 0;
   *check = 1;
+  read_mask = 0xFFFFFFFFu;
 
   if (addr >= 0x2000 && addr < 0x2000 + 8 * PROG_DEPTH) {
     unsigned index = (addr - 0x2000) / 8;
@@ -319,7 +324,10 @@ static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
     case 0x0008: return;
     case 0x000C:
       *rdata = eqr_m.view[1].status | (eqr_m.view[0].busy ? 8u : 0);
-      *check = eqr_m.view[1].status_certain && !free_busy();
+
+      /* Leave out only the PC of a running program and the bits that follow a free window outcome */
+      if (!eqr_m.view[1].status_certain) read_mask &= ~(0x3FFu << 8);
+      if (free_busy()) read_mask &= ~0xCu;
       return;
     case 0x0010: *rdata = eqr_m.start_pc; return;
     case 0x0014: *rdata = eqr_m.view[1].next_shot; return;

@@ -2551,10 +2551,11 @@ static void test_free_outcome(void) {
 
   int checked = 1;
   read_checked(EQR_STATUS, &checked);
-  check(!checked, "STATUS at J + 3 is not checked, because busy depends on the outcome");
+  check(checked && (eqr_model_read_mask() & 0xFFu) == 0xF3u,
+        "STATUS at J + 3 is checked without busy and swap pending, which depend on the outcome");
   run(60);
   read_checked(EQR_STATUS, &checked);
-  check(checked, "STATUS after the opened form's last result is checked again");
+  check(checked && eqr_model_read_mask() == 0xFFFFFFFFu, "STATUS after the opened form's last result is checked whole");
   read_checked((int)EQR_ERR(EQR_ERR_OUTLIER), &checked);
   check(!checked, "OUTLIER counter not checked");
 
@@ -2594,7 +2595,7 @@ static void test_free_outcome_behind_open(void) {
 
   int checked = 0;
   read_checked(EQR_STATUS, &checked);
-  check(checked, "STATUS at J + 10 is checked, because busy does not depend on V");
+  check(checked && eqr_model_read_mask() == 0xFFFFFFFFu, "STATUS at J + 10 is checked whole, because busy does not depend on V");
   run(MAX_WINDOW + 40);
 
   uint64_t beat0, beat1, mask0, alt0, alt_mask;
@@ -2635,6 +2636,22 @@ static void test_irq_with_error_open(void) {
   apb(1, EQR_IRQ_ENABLE, EQR_IRQ_HALT, NULL);
   run(3);
   check(eqr_model_irq() == 0, "irq_o predicted again once ERROR is disabled");
+}
+
+/* A WAIT on a tone that never measures keeps the program running with its execute stage unplaced, so a
+   STATUS read there leaves out the PC alone */
+static void test_status_running_mask(void) {
+  printf("host: STATUS of a running program without its PC\n");
+  start_from_reset();
+  load_calibration(0);
+  uint64_t program[] = {wait_tone(1000, 0), op_word(EQR_OP_HALT)};
+  load_words(program, 2);
+  start_program(0);
+  run(20);
+  int checked = 0;
+  uint32_t value = read_checked(EQR_STATUS, &checked);
+  check(checked && eqr_model_read_mask() == ~(0x3FFu << 8) && (value & 3) == EQR_STATE_RUNNING,
+        "STATUS while a WAIT runs is checked except its PC");
 }
 
 /* START is written in W and a HALT executes in W + 3. STATUS shows the program running in the cycles
@@ -2733,6 +2750,7 @@ int main(void) {
   test_free_outcome();
   test_free_outcome_behind_open();
   test_irq_with_error_open();
+  test_status_running_mask();
   test_bus_around_start();
   eqr_model_report();
   printf("%d passed, %d failed\n", passed, failed);

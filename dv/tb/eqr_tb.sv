@@ -196,6 +196,7 @@ module eqr_tb;
   // Compare a completed access with the model
   function void complete_access();
     int unsigned expected_data;
+    int unsigned read_mask;
     int expected_error;
     int checked;
     if (apb.write && apb.strobe != 4'hF) begin
@@ -207,6 +208,7 @@ module eqr_tb;
     end else begin
       eqr_model_apb(adc.ts, int'(apb.write), int'(apb.addr), apb.wdata, expected_data,
                     expected_error, checked);
+      read_mask = eqr_model_read_mask();
       if (checked != 0) begin
         apb_checked++;
         if (int'(apb.slverr) != expected_error)
@@ -218,13 +220,14 @@ module eqr_tb;
                             apb.slverr,
                             expected_error
                             ));
-        else if (!apb.write && !apb.slverr && apb.rdata != expected_data)
+        else if (!apb.write && !apb.slverr && ((apb.rdata ^ expected_data) & read_mask) != 0)
           eqr_tb_log::error($sformatf(
-                            "read 0x%04h at ts %0d: 0x%08h, expected 0x%08h",
+                            "read 0x%04h at ts %0d: 0x%08h, expected 0x%08h under mask 0x%08h",
                             apb.addr,
                             adc.ts,
                             apb.rdata,
-                            expected_data
+                            expected_data,
+                            read_mask
                             ));
       end
     end

@@ -82,6 +82,7 @@ package eqr_tb_pkg;
     output int slverr,
     output int check
   );
+  import "DPI-C" function int unsigned eqr_model_read_mask();
   import "DPI-C" function void eqr_model_cycle(
     input longint ts,
     input int sync,
