@@ -1320,6 +1320,15 @@ other builds and ran with four cores, two runs at a time.
      - RTL
      - Wall time
      - Outcome
+   * - ``eqr_discriminator``, one tone
+     - present RTL
+     - 1 h 10 min, completed
+     - No router DRC violation. Setup +0.432 ns slow (``cfg_disc_i`` into
+       the stage-9 centring) and +1.768 ns fast, hold +0.479 ns slow and
+       +0.197 ns fast. 30,820 cells and 357,029 um2 of cells at 35%
+       utilization. Global routing left +0.02 ns. Detailed routing took
+       52 min: 16,872 violations after the first pass, 8,350 and 7,591
+       after the next two, and none after the seventh.
    * - ``eqr_host``, default build
      - present RTL, half of each layer held back in global routing
      - over 1 h, cut off
