@@ -86,6 +86,17 @@ export MACRO_PLACE_HALO = 40 40
 
 # Global routing capacity of each layer. A few overflowing cells are left to
 # detailed routing, which has the tracks that the adjustment holds back.
+#
+# Hold back half of each layer, except in the integrator and the sequencer.
+# With half held back their global routing overflowed (65 and 5,257 edges),
+# and the incremental routing of the repair after it stopped on congestion
+# in the integrator and had not ended after 50 minutes in the sequencer.
+# They take the platform's 5%.
+ifneq ($(filter $(EQR_TOP),eqr_integrator eqr_sequencer),)
+export EQR_LAYER_ADJUSTMENT = 0.05
+else
+export EQR_LAYER_ADJUSTMENT = 0.5
+endif
 export FASTROUTE_TCL = $(EQR_ROOT)/syn/fastroute.tcl
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
 
