@@ -1329,6 +1329,21 @@ other builds and ran with four cores, two runs at a time.
        utilization. Global routing left +0.02 ns. Detailed routing took
        52 min: 16,872 violations after the first pass, 8,350 and 7,591
        after the next two, and none after the seventh.
+   * - ``eqr_integrator``, one tone
+     - present RTL, half of each layer held back, overflow left to detailed
+       routing
+     - 11 min, failed
+     - Global routing ended with 65 overflowing edges, and the incremental
+       global routing of the repair after it stopped on congestion
+       (GRT-0232).
+   * - ``eqr_sequencer``, default build
+     - present RTL, half of each layer held back, overflow left to detailed
+       routing
+     - 1 h 21 min, stopped
+     - Global routing ended with 5,257 overflowing edges, 2,714 of them on
+       Metal2 and 1,684 on Metal3. The incremental global routing of the
+       repair after it ran for 50 minutes without an end and the run was
+       stopped.
    * - ``eqr_host``, default build
      - present RTL, half of each layer held back in global routing
      - over 1 h, cut off
