@@ -1192,7 +1192,9 @@ stripes on TopMetal1 through Metal5 stripes.
 Every unit is placed at a target density of 0.55. Global routing holds back
 half of the tracks of every layer from Metal2 to Metal5 (``syn/fastroute.tcl``),
 where the platform holds back 5%, and it leaves any overflow to detailed
-routing. With the platform's setting global routing packed Metal2 and Metal3
+routing. The integrator and the sequencer keep the platform's 5%, because
+with half held back their global routing overflowed and the incremental
+routing of the repair after it stopped or did not end. With the platform's setting global routing packed Metal2 and Metal3
 and left Metal4 and Metal5 at about 2%, and detailed routing stalled on Metal2
 spacing faults and shorts although global routing had no overflow. The host
 had 48,521 violations after the first detailed routing pass that way. With
