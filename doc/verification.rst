@@ -924,12 +924,11 @@ The rows drawn after the first 30 have these tests and outcomes.
      - killed
 
 The last run of all 35 killed rows was the ``make mutants`` of the
-``.ci/run`` timed last under `Stage times`_. It ran on the RTL before the
-fixes of findings T7, T8 and T9 of the design review (section Findings from
-directed tests and probes), which changed the sequencer's fetch and WAIT, the
-window queue and the discriminator lane. The rows have not been run on the
-present RTL, and M17 has not been proved on it again. The mutated lines
-themselves are unchanged, and only their line numbers were updated.
+``.ci/run`` timed last under `Stage times`_, on the present RTL, and every one
+was killed. M17 has not been proved again since the fixes of findings T7, T8
+and T9 of the design review (section Findings from directed tests and
+probes), which changed the sequencer's fetch and WAIT, the window queue and
+the discriminator lane. Its line is unchanged.
 
 Planted faults
 --------------
@@ -1031,8 +1030,11 @@ run shared memory bandwidth and disk with them, and its time is an upper
 figure. Of the 112 minutes, the 34 mutant copies that CI then ran took 39, one
 at a time. The latest run, on eight cores with 116 scenarios in the default
 suite, took 3,348 s (56 minutes), with a layout run beside it for its first
-10 minutes and a netlist test for its first 20. The default suite now has 127
-scenarios, and no run of ``.ci/run`` has been timed with them.
+10 minutes and a netlist test for its first 20. The latest run, with 139
+scenarios in the default suite, took 1,934 s (32 minutes) on eight cores that
+it shared with two layout runs throughout. Its suite of the default build
+simulated in 200 s and the range ends in 189 s, and the 35 mutant copies,
+four at a time, took 2,317 s of run time between them.
 
 The stages below were timed one at a time on an 8-core machine that was
 shared with two layout runs and other builds (load average between 15 and

@@ -114,7 +114,7 @@ netlist-test` also needs Icarus Verilog, and the equivalence check of a mutant
 | Fault mix, 2,000 shots on eight tones | no hang, no lost or duplicated record, no unflagged mismatch | none of these | `make tb-test` (`fault_mix`) |
 | Line and branch coverage of the RTL, default build | 90% | 98.7% of lines (1,704 of 1,727), 98.9% of branches (618 of 625), 19 of 19 cover points, 139 scenarios | `make coverage` |
 | Proofs at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 | pass | `link_rxq`, `seq_results`, `seq_wait` and `stream_records` with its four helper groups unbounded, `stream_records_reach` covers reached | `make formal` |
-| Mutants, 38 rows in every unit, half in control logic | every row killed or proved equivalent, at most two waived | 35 killed (M34 by `capture_unaligned` since the stream order check), 1 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py` |
+| Mutants, 38 rows in every unit, half in control logic | every row killed or proved equivalent, at most two waived | 35 killed on the present RTL (M34 by `capture_unaligned`), 1 proved equivalent on earlier RTL, 2 waived | `make mutants`, `scripts/mutants.py` |
 | Planted flush-restore fault of the window queue (a deliberate test bug, applied to a copy) | caught | caught by `window_flush_open`, `_close`, `_arm`, `_jump` and `_collision` and by the equivalence proof | `scripts/mutants.py --table dv/mutants/planted.tsv run --ids P01` |
 | Window queue against its form before the fanout rework, with the later COLLISION fixes patched into that form | equivalent | proved by 1-induction with no depth bound at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 (79 s) | `make window-equiv` |
 | Link with registered queue heads against its form before them | equivalent | proved by 1-induction with no depth bound at NUM_PEERS 7 (218 s), every output compared | `make link-equiv` |
@@ -232,6 +232,5 @@ this list, and no scenario is listed as known failing.
   no other property in `rtl/sva/` has it.
 - `.ci/run` took 36 minutes on the eight-core CI machine, against about 30,
   and 112 minutes pinned to two cores of a shared machine, within two hours.
-  Its latest run took 56 minutes on eight cores that it shared with a
-  layout run and a netlist test for part of the time (verification
-  document, section Stage times).
+  Its latest run took 32 minutes on eight cores that it shared with two
+  layout runs (verification document, section Stage times).
