@@ -128,6 +128,7 @@ netlist-test` also needs Icarus Verilog, and the equivalence check of a mutant
 | `m_axis_tready` slack at the slow corner, with its input delay | not negative | +5.596 ns in the full build, and no path to an SRAM pin | `make synth` |
 | Timing of `eqr_sequencer` before placement, default build, 80 MHz, with the unit port budgets | no negative slack | on the RTL before the joined BRANCH fix, 28,409 cells, setup +1.633 ns slow and +2.320 ns fast, 0 failing endpoints, `seq_stream_armed_o` +1.658 ns, `seq_acq_win_valid_o` +1.839 ns, `seq_host_next_shot_o` +2.169 ns and `seq_host_prog_rdata_o` +2.172 ns slow, hold -0.808 ns slow and -0.194 ns fast before hold repair | `make synth SYN_VARIANT=seq EQR_TOP=eqr_sequencer` |
 | Timing of `eqr_integrator` before placement, one tone, 80 MHz, with the unit port budgets | no negative slack | 15,736 cells and 2 SRAM macros, setup +1.030 ns slow and +2.330 ns fast, `integ_busy_o` +3.138 ns slow, hold -0.797 ns slow and -0.189 ns fast before hold repair | `make synth SYN_VARIANT=integ1 EQR_TOP=eqr_integrator EQR_NUM_TONES=1` |
+| Layout of `eqr_integrator`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 19,052 cells and 2 SRAM macros, 0 router DRC violations, setup +0.535 ns slow and +1.629 ns fast, hold +0.470 ns slow and +0.193 ns fast, 1 h 19 min, met | `make pnr` (`PNR_UNITS=eqr_integrator`) |
 | Layout of `eqr_discriminator`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 30,820 cells, 0 router DRC violations, setup +0.432 ns slow and +1.768 ns fast, hold +0.479 ns slow and +0.197 ns fast, 1 h 10 min, met | `make pnr` (`PNR_UNITS=eqr_discriminator`) |
 | Layout of `eqr_link`, default build, present RTL | routed, no DRC, no negative slack at either corner | 24,669 cells, 0 router DRC violations, setup -0.070 ns slow (12 endpoints from `seq_link_pop_i`) and +1.778 ns fast, hold +0.457 ns slow and +0.190 ns fast, 2 h 28 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_link`) |
 | Layout of `eqr_link`, default build, before the jump window change | routed, no DRC, no negative slack at either corner | 16,189 cells, 0 router DRC violations, setup +2.649 ns slow and +5.661 ns fast, hold +0.394 ns slow and +0.193 ns fast | `make pnr` (`PNR_UNITS=eqr_link`) |
