@@ -1328,8 +1328,8 @@ other builds and ran with four cores, two runs at a time.
      - No router DRC violation. Setup +0.535 ns slow and +1.629 ns fast, hold
        +0.470 ns slow and +0.193 ns fast, and +1.321 ns slow and +0.562 ns
        fast into the SRAM macros. 19,052 cells and 2 SRAM macros, 388,500 um2
-       at 38% utilization. Global routing had no overflow and left
-       -0.008 ns, which the repair after it cleared. Detailed routing took
+       at 38% utilization. Global routing had no overflow, and its estimate
+       after repair was -0.008 ns at the slow corner. Detailed routing took
        1 h 08 min: 15,748 violations after the first pass, 8,466 after the
        third, 937 after the fourth and none after the ninth, then antenna
        repair with its own routing passes.
