@@ -141,8 +141,8 @@ microarchitecture document, section Synthesis results.
 ## Known issues
 
 The block is not ready for release, because it misses its area budgets and
-no unit of the present RTL has a layout that meets sign-off, as the first
-three items say. No data corruption or hang is known, no test fails outside
+only two of its eight units have a layout of the present RTL that meets
+sign-off, as the first three items say. No data corruption or hang is known, no test fails outside
 this list, and no scenario is listed as known failing.
 
 - The demodulator and the discriminator are over their area budgets in the
@@ -169,39 +169,43 @@ this list, and no scenario is listed as known failing.
   failing endpoint. These figures are of the RTL before the fixes of the
   joined BRANCH, the discarded COLLISION window and GUARD, and `make synth`
   has not been run on the present RTL.
-- No unit of the present RTL has a layout that meets sign-off. The link's
-  (`make pnr PNR_UNITS=eqr_link`, default build) routed with no DRC
-  violation and met hold, and missed setup at the slow corner by 0.070 ns
-  on 12 paths from `seq_link_pop_i` into the registered queue heads, which
-  get 3.0 ns of the cycle after the sequencer's peer WAIT compare. This was
-  the link's second layout. The first, of the RTL before the head
-  registers, stopped in detailed routing with 15 Metal3 faults at the east
-  edge pins, which the 20 um core margin cleared in the second. The front's
-  second layout at one tone (`make pnr PNR_UNITS=eqr_acq_front
-  EQR_NUM_TONES=1`) was stopped after 2 h 44 min in its second detailed
-  routing pass, at 38,251 violations after 46,831 in the first. After
-  global routing it
-  missed `acq_busy_o` by 0.032 ns, which now leaves the window queue from a
-  register (T6 of the design review). Its first layout was stopped when its
-  RTL changed. The stream's two layouts stopped in detailed routing with 24
-  Metal3 spacing violations between east-edge pins and the power ring's via
-  stacks, the fault the 20 um margin cleared in the link's layout. The
-  sequencer's one layout stopped at 2 h 58 min in its first detailed routing
-  pass. The host, integrator, demodulator and discriminator have not been
-  laid out. The best completed layouts of earlier RTL are the link's before
-  the jump window change (no DRC violation, setup and hold met) and the
-  stream's with 4-entry result queues (hold missed by 0.055 ns slow and
-  0.049 ns fast at the capture SRAM data pins, where clock tree synthesis
-  routes the SRAM clock around the stacked macros). The flow now gives the
-  SRAM clock pins 0.45 ns of extra hold uncertainty for the hold repair, and
-  no stream layout has run with it.
+- `make pnr` fails, and `make netlist-test` has been run unit by unit on
+  netlists of the present RTL. Of the present RTL, the integrator's and the
+  discriminator's layouts at one tone (`make pnr PNR_UNITS=eqr_integrator`,
+  `make pnr PNR_UNITS=eqr_discriminator`) meet sign-off: every net routed,
+  no router DRC violation and no negative setup or hold slack at either
+  corner. Their detailed routing needed six to nine passes to reach zero
+  violations, and the earlier integrator runs that were stopped after two or
+  three passes, at 7,206 to 8,466 violations, were stopped too soon. The
+  link's layout (default build) routed with no DRC violation and met hold,
+  and missed setup at the slow corner by 0.070 ns on 12 paths from
+  `seq_link_pop_i` into the registered queue heads, which get 3.0 ns of the
+  cycle after the sequencer's peer WAIT compare. The sequencer's third
+  layout (default build) was in detailed routing at 19,071 violations after
+  its third pass when this was written, and after global routing it missed
+  setup by 0.946 ns on `seq_acq_win_valid_o` (next item). Its first, of
+  earlier RTL, and its second, which held back half of each routing layer,
+  were stopped. The host's two layouts of the present RTL did not finish.
+  The first was stopped in detailed routing, and the second had reached no
+  violations when the machine it ran on was shut down, so its sign-off
+  timing is not known. After global routing it missed setup by 0.493 ns on
+  the `cfg_nco_o` outputs, which cross its 2,200 um die. The stream's two
+  layouts, with 4-entry result queues and the 17.5 um core margin, stopped
+  with 24 Metal3 spacing violations at the east-edge pins, and no stream
+  layout has run with the 20 um margin that cleared the same fault in the
+  link's. The front's two layouts at one tone were of earlier RTL and were
+  stopped in detailed routing after two passes. The demodulator (84,354
+  cells at one tone) has not been laid out. `make synth` of the full build
+  has not been run on the present RTL (item above). Each unit's runs, with
+  wall times, are in the microarchitecture document, section Layout.
 - The sequencer's MEASURE outputs to the front and the stream depend on the
   LATE compare of the top-level input `ts_i`, which has the top's 5 ns input
   delay, and pass combinationally through the sequencer. Against the unit
-  port budgets its stopped layout was at -0.17 ns on `seq_stream_armed_o`
-  after global routing. The present RTL has +1.658 ns there before placement,
-  as before, and has not been laid out. The specification takes LATE from
-  the port timestamp of the execute cycle, so it cannot be registered.
+  port budgets the RTL before the joined BRANCH fix had +1.839 ns on
+  `seq_acq_win_valid_o` before placement, and the present RTL had -0.946 ns
+  there after global routing in its third layout (total negative slack
+  -4.23 ns). The specification takes LATE from the port timestamp of the
+  execute cycle, so it cannot be registered.
 - The testbench leaves IRQ_STATUS and the OUTLIER and GUARD counters
   unchecked after a result that the model does not follow (one with
   TIMEBASE, or one whose window read a kernel entry never written since
