@@ -1322,6 +1322,15 @@ other builds and ran with four cores, two runs at a time.
      - RTL
      - Wall time
      - Outcome
+   * - ``eqr_sequencer``, default build
+     - present RTL, the platform's layer adjustment
+     - over 1 h 25 min, still running when this was written
+     - Global routing had no overflow, and after its repair setup was
+       -0.946 ns at the slow corner (total -4.23 ns), worst on
+       ``seq_acq_win_valid_o`` from the instruction register through the
+       LATE compare. Detailed routing had 34,708, 21,321 and 19,071
+       violations after its first three passes, mostly Metal2 spacing faults
+       and shorts.
    * - ``eqr_integrator``, one tone
      - present RTL, the platform's layer adjustment
      - 1 h 19 min, completed
