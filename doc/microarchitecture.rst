@@ -1324,13 +1324,20 @@ other builds and ran with four cores, two runs at a time.
      - Outcome
    * - ``eqr_sequencer``, default build
      - present RTL, the platform's layer adjustment
-     - over 1 h 25 min, still running when this was written
-     - Global routing had no overflow, and after its repair setup was
-       -0.946 ns at the slow corner (total -4.23 ns), worst on
-       ``seq_acq_win_valid_o`` from the instruction register through the
-       LATE compare. Detailed routing had 34,708, 21,321 and 19,071
-       violations after its first three passes, mostly Metal2 spacing faults
-       and shorts.
+     - 1 h 42 min, completed
+     - No router DRC violation. Setup -0.758 ns slow with 11 failing
+       endpoints and +1.293 ns fast, hold +0.317 ns slow and +0.194 ns fast.
+       The failing paths are unit ports: the program memory's read data
+       straight to ``seq_host_prog_rdata_o`` (-0.758 ns), a result input
+       into the memory enable (-0.249 ns), ``seq_link_send_o`` and
+       ``seq_host_pc_o`` from their registers (-0.246 and -0.196 ns) and the
+       LATE compare to ``seq_acq_win_valid_o`` and ``seq_stream_armed_o``
+       (-0.169 and -0.154 ns). Global routing had no overflow and left
+       -0.946 ns after its repair. 30,887 cells, 16,656 of them in the
+       trigger queue, and one SRAM macro, 687,296 um2 at 37% utilization.
+       Detailed routing took 1 h 24 min: 34,708 violations after the first
+       pass and none after the sixth, then antenna repair with its own
+       routing passes.
    * - ``eqr_integrator``, one tone
      - present RTL, the platform's layer adjustment
      - 1 h 19 min, completed

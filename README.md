@@ -128,6 +128,7 @@ netlist-test` also needs Icarus Verilog, and the equivalence check of a mutant
 | `m_axis_tready` slack at the slow corner, with its input delay | not negative | +5.596 ns in the full build, and no path to an SRAM pin | `make synth` |
 | Timing of `eqr_sequencer` before placement, default build, 80 MHz, with the unit port budgets | no negative slack | on the RTL before the joined BRANCH fix, 28,409 cells, setup +1.633 ns slow and +2.320 ns fast, 0 failing endpoints, `seq_stream_armed_o` +1.658 ns, `seq_acq_win_valid_o` +1.839 ns, `seq_host_next_shot_o` +2.169 ns and `seq_host_prog_rdata_o` +2.172 ns slow, hold -0.808 ns slow and -0.194 ns fast before hold repair | `make synth SYN_VARIANT=seq EQR_TOP=eqr_sequencer` |
 | Timing of `eqr_integrator` before placement, one tone, 80 MHz, with the unit port budgets | no negative slack | 15,736 cells and 2 SRAM macros, setup +1.030 ns slow and +2.330 ns fast, `integ_busy_o` +3.138 ns slow, hold -0.797 ns slow and -0.189 ns fast before hold repair | `make synth SYN_VARIANT=integ1 EQR_TOP=eqr_integrator EQR_NUM_TONES=1` |
+| Layout of `eqr_sequencer`, default build, present RTL | routed, no DRC, no negative slack at either corner | 30,887 cells and 1 SRAM macro, 0 router DRC violations, setup -0.758 ns slow (11 endpoints at unit ports, worst the program memory read data to `seq_host_prog_rdata_o`) and +1.293 ns fast, hold +0.317 ns slow and +0.194 ns fast, 1 h 42 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_sequencer`) |
 | Layout of `eqr_integrator`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 19,052 cells and 2 SRAM macros, 0 router DRC violations, setup +0.535 ns slow and +1.629 ns fast, hold +0.470 ns slow and +0.193 ns fast, 1 h 19 min, met | `make pnr` (`PNR_UNITS=eqr_integrator`) |
 | Layout of `eqr_discriminator`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 30,820 cells, 0 router DRC violations, setup +0.432 ns slow and +1.768 ns fast, hold +0.479 ns slow and +0.197 ns fast, 1 h 10 min, met | `make pnr` (`PNR_UNITS=eqr_discriminator`) |
 | Layout of `eqr_link`, default build, present RTL | routed, no DRC, no negative slack at either corner | 24,669 cells, 0 router DRC violations, setup -0.070 ns slow (12 endpoints from `seq_link_pop_i`) and +1.778 ns fast, hold +0.457 ns slow and +0.190 ns fast, 2 h 28 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_link`) |
@@ -181,11 +182,12 @@ this list, and no scenario is listed as known failing.
   and missed setup at the slow corner by 0.070 ns on 12 paths from
   `seq_link_pop_i` into the registered queue heads, which get 3.0 ns of the
   cycle after the sequencer's peer WAIT compare. The sequencer's third
-  layout (default build) was in detailed routing at 19,071 violations after
-  its third pass when this was written, and after global routing it missed
-  setup by 0.946 ns on `seq_acq_win_valid_o` (next item). Its first, of
-  earlier RTL, and its second, which held back half of each routing layer,
-  were stopped. The host's two layouts of the present RTL did not finish.
+  layout (default build) routed with no DRC violation and met hold, and
+  missed setup at the slow corner by 0.758 ns on 11 unit-port paths: the
+  program memory's read data straight to `seq_host_prog_rdata_o`, a result
+  input into the memory enable, two output registers and the LATE compare
+  (next item). Its first, of earlier RTL, and its second, which held back
+  half of each routing layer, were stopped. The host's two layouts of the present RTL did not finish.
   The first was stopped in detailed routing, and the second had reached no
   violations when the machine it ran on was shut down, so its sign-off
   timing is not known. After global routing it missed setup by 0.493 ns on
@@ -202,9 +204,9 @@ this list, and no scenario is listed as known failing.
   LATE compare of the top-level input `ts_i`, which has the top's 5 ns input
   delay, and pass combinationally through the sequencer. Against the unit
   port budgets the RTL before the joined BRANCH fix had +1.839 ns on
-  `seq_acq_win_valid_o` before placement, and the present RTL had -0.946 ns
-  there after global routing in its third layout (total negative slack
-  -4.23 ns). The specification takes LATE from the port timestamp of the
+  `seq_acq_win_valid_o` before placement. The present RTL's third layout
+  had -0.946 ns there after global routing and -0.169 ns after detailed
+  routing. The specification takes LATE from the port timestamp of the
   execute cycle, so it cannot be registered.
 - The testbench leaves IRQ_STATUS and the OUTLIER and GUARD counters
   unchecked after a result that the model does not follow (one with
