@@ -1322,6 +1322,15 @@ other builds and ran with four cores, two runs at a time.
      - RTL
      - Wall time
      - Outcome
+   * - ``eqr_host``, default build
+     - present RTL, half of each layer held back in global routing
+     - 1 h 13 min, completed
+     - No router DRC violation. Setup -0.788 ns slow with 61 failing
+       endpoints, worst from ``seq_host_prog_rdata_i`` into the APB read
+       data register, and +0.636 ns fast. Hold +0.470 ns slow and +0.193 ns
+       fast. 36,384 cells, 771,780 um2 at 17% of the 2,200 um die. Global
+       routing left -0.493 ns. Detailed routing had 20,682 violations after
+       the first pass and none after the fifth.
    * - ``eqr_sequencer``, default build
      - present RTL, the platform's layer adjustment
      - 1 h 42 min, completed
