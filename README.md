@@ -129,6 +129,7 @@ netlist-test` also needs Icarus Verilog, and the equivalence check of a mutant
 | Timing of `eqr_sequencer` before placement, default build, 80 MHz, with the unit port budgets | no negative slack | on the RTL before the joined BRANCH fix, 28,409 cells, setup +1.633 ns slow and +2.320 ns fast, 0 failing endpoints, `seq_stream_armed_o` +1.658 ns, `seq_acq_win_valid_o` +1.839 ns, `seq_host_next_shot_o` +2.169 ns and `seq_host_prog_rdata_o` +2.172 ns slow, hold -0.808 ns slow and -0.194 ns fast before hold repair | `make synth SYN_VARIANT=seq EQR_TOP=eqr_sequencer` |
 | Timing of `eqr_integrator` before placement, one tone, 80 MHz, with the unit port budgets | no negative slack | 15,736 cells and 2 SRAM macros, setup +1.030 ns slow and +2.330 ns fast, `integ_busy_o` +3.138 ns slow, hold -0.797 ns slow and -0.189 ns fast before hold repair | `make synth SYN_VARIANT=integ1 EQR_TOP=eqr_integrator EQR_NUM_TONES=1` |
 | Layout of `eqr_sequencer`, default build, present RTL | routed, no DRC, no negative slack at either corner | 30,887 cells and 1 SRAM macro, 0 router DRC violations, setup -0.758 ns slow (11 endpoints at unit ports, worst the program memory read data to `seq_host_prog_rdata_o`) and +1.293 ns fast, hold +0.317 ns slow and +0.194 ns fast, 1 h 42 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_sequencer`) |
+| Layout of `eqr_host`, default build, present RTL | routed, no DRC, no negative slack at either corner | 36,384 cells, 0 router DRC violations, setup -0.788 ns slow (61 endpoints, worst `seq_host_prog_rdata_i` into the APB read data) and +0.636 ns fast, hold +0.470 ns slow and +0.193 ns fast, 1 h 13 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_host`) |
 | Layout of `eqr_integrator`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 19,052 cells and 2 SRAM macros, 0 router DRC violations, setup +0.535 ns slow and +1.629 ns fast, hold +0.470 ns slow and +0.193 ns fast, 1 h 19 min, met | `make pnr` (`PNR_UNITS=eqr_integrator`) |
 | Layout of `eqr_discriminator`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 30,820 cells, 0 router DRC violations, setup +0.432 ns slow and +1.768 ns fast, hold +0.479 ns slow and +0.197 ns fast, 1 h 10 min, met | `make pnr` (`PNR_UNITS=eqr_discriminator`) |
 | Layout of `eqr_link`, default build, present RTL | routed, no DRC, no negative slack at either corner | 24,669 cells, 0 router DRC violations, setup -0.070 ns slow (12 endpoints from `seq_link_pop_i`) and +1.778 ns fast, hold +0.457 ns slow and +0.190 ns fast, 2 h 28 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_link`) |
@@ -187,11 +188,11 @@ this list, and no scenario is listed as known failing.
   program memory's read data straight to `seq_host_prog_rdata_o`, a result
   input into the memory enable, two output registers and the LATE compare
   (next item). Its first, of earlier RTL, and its second, which held back
-  half of each routing layer, were stopped. The host's two layouts of the present RTL did not finish.
-  The first was stopped in detailed routing, and the second had reached no
-  violations when the machine it ran on was shut down, so its sign-off
-  timing is not known. After global routing it missed setup by 0.493 ns on
-  the `cfg_nco_o` outputs, which cross its 2,200 um die. The stream's two
+  half of each routing layer, were stopped. The host's third layout routed with no DRC violation and
+  met hold, and missed setup at the slow corner by 0.788 ns on 61 paths,
+  worst from `seq_host_prog_rdata_i` into the APB read data register, which
+  the sequencer drives from its program memory without a register. The
+  stream's two
   layouts, with 4-entry result queues and the 17.5 um core margin, stopped
   with 24 Metal3 spacing violations at the east-edge pins, and no stream
   layout has run with the 20 um margin that cleared the same fault in the
