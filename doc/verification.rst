@@ -561,6 +561,34 @@ on record order, counters or program outcome.
        the first four, and every tone of a window must take the same one.
        The scenario prints which outcome the design took. A WAIT on the
        window takes the flagged path in both
+   * - ``jump_inside_open``
+     - A timebase jump from 2 cycles before to 2 cycles after the first and
+       the last ADC cycle of a window A whose first sample is on lane 1, 2 or
+       3, with 1 to 3 windows queued behind it and, when more than one is
+       queued, the last readout trigger still in the trigger queue. The
+       program runs at the jump or has halted. A jump in A's first ADC cycle
+       or earlier retires A as a TIMEBASE null window. A later jump up to A's
+       last ADC cycle leaves A open, flagged TIMEBASE, up to its length, and
+       every window still queued must retire as a TIMEBASE null window. A
+       restarted program waits on every shot with a TRIG at RTIME + 3
+   * - ``jump_arm_inside_open``
+     - A window W armed after a timebase jump, and W2 three cycles after it,
+       with window A armed before the jump and a cable delay of 1 cycle and
+       2 samples. The jump comes 1 cycle before to 3 cycles after A's first
+       ADC cycle with W inside A, on A's last sample or on the sample after
+       it, and as late as lets W start at its earliest 5 samples before A's
+       last sample, on it or after it. The program is halted at the jump with
+       the START write completing in the next cycle, or it runs and is
+       restarted in the cycle after its TIMEBASE abort. W is a COLLISION null
+       window exactly when A opened before the jump and W starts on or before
+       A's last sample, and a W that opens within 8 cycles of the jump is
+       flagged TIMEBASE. W2 is judged against W at its MEASURE, when W is not
+       yet null, so W2 is a COLLISION null window whenever it starts inside
+       W. The program waits on W, W2 and A, and a BRANCH sends a marker on
+       the clean or the flagged path. Every null or TIMEBASE result must take
+       the flagged path. The marker of W's WAIT must be at RTIME + 3, with W's
+       result in the result slots in F + 2 for a COLLISION window, F being its
+       first ADC cycle, and 12 cycles after its last ADC cycle otherwise
    * - ``bus_around_start``
      - A NEXT_SHOT write, a program write and a program read with their
        access phases 2 to 6 cycles after a START write, whose program is a

@@ -1752,6 +1752,325 @@ static void finish_collision_discard_order(void) {
   }
 }
 
+/* A timebase jump from 2 cycles before to 2 cycles after the first and the last ADC cycle of window A, with
+   1 to 3 windows queued behind it. A's first sample is on lane 1, 2 or 3, so a jump inside A falls between
+   the samples of one window cycle. When more than one window is queued, the last one's readout trigger is
+   still in the trigger queue at the jump. The program runs at the jump in even runs and has halted in odd
+   ones, and the restarted program waits on every shot with a TRIG at RTIME + 3. */
+static void build_jump_inside_open(void) {
+  load_calibration();
+  int combination = 0;
+  for (int edge = 0; edge <= 1; edge++) {
+    for (int queued = 1; queued <= 3; queued++) {
+      for (int delta = -2; delta <= 2; delta++) {
+        int kind = combination & 1 ? FLUSH_JUMP_HALTED : FLUSH_JUMP;
+        struct flush_plan *plan = new_plan(kind, -1, FOLLOW_WATCH);
+        snprintf(plan->title, sizeof plan->title, "jump at %c%+d of window A, %d queued behind it", edge ? 'E' : 'F',
+                 delta, queued);
+        struct window_plan *open =
+            add_window(plan, FLUSH_FIRST, combination % 3, 40 + 8 * (combination % 3), mask_variant(combination), -1);
+        plan->at = (edge ? open->last : open->first) + delta;
+        for (int index = 1; index <= queued; index++) {
+          int earliest = index > 1 && index == queued ? plan->at + 1 : 0;
+          chain_window(plan, earliest, (index + combination) & 3, 32 + 4 * (index & 1),
+                       mask_variant(combination + index), -1);
+        }
+        run_plan(plan);
+        combination++;
+      }
+    }
+  }
+  finish_counters();
+}
+
+/* Window W armed after a timebase jump, with window A armed before it. The cable delay is 1 cycle and 2
+   samples, so window cycles span two ADC cycles. In the first group the jump comes 1 cycle before to 3 cycles
+   after A's first ADC cycle, and W starts inside A, on A's last sample or on the sample after it. In the
+   second group the jump comes as late as lets W start at its earliest 5 samples before A's last sample, on
+   it or after it. W2 starts 3 cycles after W. The restarted program waits on W, W2 and A in turn, and its
+   BRANCH sends a clean or a flagged marker. The program is halted at the jump with START completing in the
+   next cycle, or running with START completing in the cycle after its TIMEBASE abort. */
+#define AFTER_DELAY 1
+#define AFTER_SAMPLES 2
+#define AFTER_A_T 20
+#define AFTER_LONG FLUSH_LONGEST
+#define AFTER_SHORT 32
+#define AFTER_RESTART_PC 16
+#define AFTER_INSIDE_T 6
+#define AFTER_EARLIEST_T 4
+#define AFTER_BEHIND 3
+#define AFTER_WINDOWS 3
+#define AFTER_BLOCK 5
+#define AFTER_RUNS 48
+#define AFTER_HALT_LIMIT 8000
+#define HOLD_TIME 0xFFFFFu
+
+enum after_place { PLACE_INSIDE, PLACE_ON_LAST, PLACE_AFTER_LAST, PLACE_EARLIEST };
+
+static const char *const place_names[] = {"inside A", "on A's last sample", "on the sample after A's last",
+                                          "at its earliest"};
+
+/* Times in host cycles from the first TREF of the run, samples in quarter cycles of the same count */
+struct after_window {
+  int t;
+  int offset;
+  int length;
+  int64_t n0;
+  int64_t end;
+  int first;
+  int last;
+  int kind;
+  unsigned shot;
+};
+
+struct after_run {
+  int halted;
+  int place;
+  int jump;
+  int restart;
+  int mask;
+  struct after_window window[AFTER_WINDOWS];
+};
+
+static struct after_run after_runs[AFTER_RUNS];
+static int after_run_count;
+
+static void after_place(struct after_window *window, int trigger) {
+  window->n0 = 4 * (int64_t)(trigger + AFTER_DELAY) + window->offset + AFTER_SAMPLES;
+  window->end = window->n0 + 4 * (int64_t)window->length - 1;
+  window->first = (int)(window->n0 >> 2);
+  window->last = (int)(window->end >> 2);
+}
+
+/* Trigger cycle and offset that put a window's first sample on the given one */
+static int after_target(struct after_window *window, int64_t sample) {
+  int64_t base = sample - AFTER_SAMPLES - 4 * AFTER_DELAY;
+  window->offset = (int)(base & 3);
+  return (int)(base >> 2);
+}
+
+/* Outcome of each window, from the rules of the interface specification */
+static void after_classify(struct after_run *run) {
+  struct after_window *open = &run->window[0];
+  int opened = open->first <= run->jump - 1;
+  if (!opened)
+    open->kind = KIND_TIMEBASE;
+  else
+    open->kind = open->last >= run->jump ? KIND_TIMED : KIND_REAL;
+
+  /* The jump forgets A's end, so only the rule for a window open across the jump can catch W. W2 is judged
+     at its MEASURE, when W is not yet null even if A's rule retires it later, so W's end counts. */
+  int64_t previous_end = INT64_MIN;
+  for (int index = 1; index < AFTER_WINDOWS; index++) {
+    struct after_window *window = &run->window[index];
+    int judged = window->n0 <= previous_end;
+    if (!judged) previous_end = window->end;
+    if (judged || (opened && window->n0 <= open->end))
+      window->kind = KIND_COLLISION;
+    else
+      window->kind = window->first - run->jump <= 8 ? KIND_TIMED : KIND_REAL;
+  }
+}
+
+static void after_plan(struct after_run *run, int halted, int place, int jump_delta, int sample_delta) {
+  memset(run, 0, sizeof *run);
+  run->halted = halted;
+  run->place = place;
+  run->mask = mask_variant(after_run_count);
+  struct after_window *open = &run->window[0];
+  struct after_window *window = &run->window[1];
+  struct after_window *behind = &run->window[2];
+  open->t = AFTER_A_T;
+  open->offset = after_run_count & 3;
+  open->length = AFTER_LONG;
+  after_place(open, open->t);
+  window->length = AFTER_SHORT;
+  behind->length = AFTER_SHORT;
+  int lag = halted ? 1 : 3;
+
+  int trigger;
+  if (place == PLACE_EARLIEST) {
+    /* Pick the jump that puts W's earliest readout time on the target sample */
+    trigger = after_target(window, open->end + sample_delta);
+    window->t = AFTER_EARLIEST_T + (after_run_count & 1);
+    run->jump = trigger - window->t - lag - 1;
+  } else {
+    run->jump = open->first + jump_delta;
+    int tref = run->jump + lag + 1;
+    if (place == PLACE_INSIDE) {
+      window->offset = (after_run_count + 1) & 3;
+      trigger = tref + AFTER_INSIDE_T;
+    } else {
+      trigger = after_target(window, open->end + (place == PLACE_AFTER_LAST));
+    }
+    window->t = trigger - tref;
+  }
+  run->restart = run->jump + lag;
+  after_place(window, trigger);
+  behind->t = window->t + AFTER_BEHIND;
+  behind->offset = (window->offset + 2) & 3;
+  after_place(behind, trigger + AFTER_BEHIND);
+  if (window->t < AFTER_EARLIEST_T || run->jump < 4) {
+    fprintf(stderr, "flush: jump and arm: W cannot be placed\n");
+    exit(1);
+  }
+  after_classify(run);
+}
+
+static int after_code(int run, int index) { return (run << 2 | index) & 0xFF; }
+
+/* WAIT on one shot and a marker on the clean or the flagged path */
+static int after_block(uint64_t *words, int at, int reg, int mask, int code, int fail) {
+  int pc = AFTER_RESTART_PC + at;
+  words[at + 0] = ins_wait(reg, mask, WAIT_TIMEOUT, fail);
+  words[at + 1] = ins_branch(0, 0, 0, EQR_POLICY_DEFAULT, pc + 4, pc + 2);
+  words[at + 2] = ins_trig(BASE_RTIME, 3, MARKER_CHANNEL, code, 0);
+  words[at + 3] = ins_jump(pc + 5);
+  words[at + 4] = ins_trig(BASE_RTIME, 3, CONDITIONAL_CHANNEL, code, 0);
+  return at + AFTER_BLOCK;
+}
+
+static void after_execute(struct after_run *run, int number) {
+  struct after_window *open = &run->window[0];
+  struct after_window *window = &run->window[1];
+  struct after_window *behind = &run->window[2];
+  for (int index = 0; index < AFTER_WINDOWS; index++) {
+    run->window[index].shot = next_shot++ & 0xFFFF;
+    if (run->window[index].kind == KIND_COLLISION) collisions++;
+  }
+  aborts += !run->halted;
+
+  uint64_t first[3];
+  int count = 0;
+  first[count++] = ins_measure(BASE_TREF, (uint32_t)open->t, open->offset, 0, run->mask, open->length);
+  if (!run->halted) first[count++] = ins_waituntil(HOLD_TIME);
+  first[count++] = ins_halt();
+
+  /* Arm W and W2, then wait on W, W2 and A */
+  uint64_t words[3 + AFTER_WINDOWS * AFTER_BLOCK + 3];
+  int fail = AFTER_RESTART_PC + 3 + AFTER_WINDOWS * AFTER_BLOCK + 1;
+  int at = 0;
+  words[at++] = ins_measure(BASE_TREF, (uint32_t)window->t, window->offset, 1, run->mask, window->length);
+  words[at++] = ins_measure(BASE_TREF, (uint32_t)behind->t, behind->offset, 2, run->mask, behind->length);
+  words[at++] = ins_set(0, (int)open->shot);
+  at = after_block(words, at, 1, run->mask, after_code(number, 1), fail);
+  at = after_block(words, at, 2, run->mask, after_code(number, 2), fail);
+  at = after_block(words, at, 0, run->mask, after_code(number, 0), fail);
+  words[at++] = ins_halt();
+  words[at++] = ins_irq(FAIL_CODE);
+  words[at++] = ins_halt();
+
+  static char line[AFTER_RUNS][200];
+  snprintf(line[number], sizeof line[number],
+           "run %d: program %s, jump at F%+d and E%+d of A, W armed after it %s (%s), W2 %s, A %s", number,
+           run->halted ? "halted" : "running", run->jump - open->first, run->jump - open->last,
+           place_names[run->place], kind_names[window->kind], kind_names[behind->kind], kind_names[open->kind]);
+  note(line[number]);
+  load_program(first, count);
+  for (int index = 0; index < at; index++) write_word(EQR_PROG(AFTER_RESTART_PC + index), words[index]);
+  write_reg(EQR_START_PC, 0);
+  write_reg(EQR_CTRL, EQR_CTRL_START);
+  host = 0;
+
+  /* Jump, then restart so that the START write completes in run->restart */
+  host_write(EQR_START_PC, AFTER_RESTART_PC);
+  host_until(run->jump);
+  jump_timebase((uint32_t)(JUMP_BASE - JUMP_STRIDE * jumps_made++));
+  host_until(run->restart - 1);
+  host_write(EQR_CTRL, EQR_CTRL_START);
+
+  idle(4);
+  wait_halt(AFTER_HALT_LIMIT, EQR_STATE_HALTED);
+  expect_reg(EQR_STATUS, EQR_STATE_HALTED | (uint32_t)(fail - 1) << EQR_STATUS_PC_SHIFT,
+             EQR_STATUS_STATE_MASK | EQR_STATUS_PC_MASK << EQR_STATUS_PC_SHIFT);
+  drain(30000);
+}
+
+static void build_jump_arm_inside_open(void) {
+  load_calibration_delay(AFTER_DELAY, AFTER_SAMPLES);
+  after_run_count = 0;
+  for (int halted = 0; halted <= 1; halted++) {
+    for (int delta = -1; delta <= 3; delta++) {
+      for (int place = PLACE_INSIDE; place <= PLACE_AFTER_LAST; place++) {
+        struct after_run *run = &after_runs[after_run_count];
+        after_plan(run, halted, place, delta, 0);
+        after_execute(run, after_run_count++);
+      }
+    }
+    static const int sample_deltas[4] = {-5, -1, 0, 1};
+    for (int item = 0; item < 4; item++) {
+      struct after_run *run = &after_runs[after_run_count];
+      after_plan(run, halted, PLACE_EARLIEST, 0, sample_deltas[item]);
+      after_execute(run, after_run_count++);
+    }
+  }
+
+  expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
+  expect_reg(EQR_ERR(EQR_ERR_COLLISION), (uint32_t)collisions, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_ABORTED), (uint32_t)aborts, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_TIMEBASE), (uint32_t)jumps_made, 0xFFFFFFFFu);
+  expect_reg(EQR_NEXT_SHOT, next_shot & 0xFFFFu, 0xFFFFFFFFu);
+  int records = 0;
+  for (int number = 0; number < after_run_count; number++)
+    records += AFTER_WINDOWS * popcount(after_runs[number].mask);
+  expected_records = records;
+}
+
+/* Marker of one WAIT: 1 clean, 2 flagged, 0 when none or more than one left */
+static int after_marker(int number, int index, int64_t *ts) {
+  int64_t clean_ts = -1, flagged_ts = -1;
+  int clean = seen_triggers_on(MARKER_CHANNEL, after_code(number, index), &clean_ts);
+  int flagged = seen_triggers_on(CONDITIONAL_CHANNEL, after_code(number, index), &flagged_ts);
+  if (clean + flagged != 1) return 0;
+  *ts = clean ? clean_ts : flagged_ts;
+  return clean ? 1 : 2;
+}
+
+static void finish_jump_arm_inside_open(void) {
+  static const char *const roles[AFTER_WINDOWS] = {"A", "W", "W2"};
+  int readouts = seen_triggers_on(READOUT_CHANNEL, -1, 0);
+  checkf(readouts == AFTER_WINDOWS * after_run_count, "%d readout triggers left, expected %d", readouts,
+         AFTER_WINDOWS * after_run_count);
+  int collided = 0;
+  for (int number = 0; number < after_run_count; number++) {
+    const struct after_run *run = &after_runs[number];
+    for (int index = 0; index < AFTER_WINDOWS; index++) {
+      const struct after_window *window = &run->window[index];
+      struct window_plan copy;
+      memset(&copy, 0, sizeof copy);
+      copy.shot = window->shot;
+      copy.mask = run->mask;
+      copy.kind = window->kind;
+      copy.length = window->length;
+      check_window(number, roles[index], &copy);
+
+      /* A null or TIMEBASE result takes the flagged path */
+      int64_t ts = -1;
+      int path = after_marker(number, index, &ts);
+      int must_flag = window->kind != KIND_REAL;
+      checkf(path != 0 && (!must_flag || path == 2), "run %d: WAIT on %s took %s, expected %s", number, roles[index],
+             path == 0 ? "no single path" : path == 1 ? "the clean path" : "the flagged path",
+             must_flag ? "the flagged path" : "one path");
+    }
+
+    /* The WAIT on W starts 5 cycles after TREF. A COLLISION result reaches the slots in F + 2 and any other
+       in the cycle 12 after W's last ADC cycle. */
+    const struct after_window *window = &run->window[1];
+    int64_t readout = readouts == AFTER_WINDOWS * after_run_count ? readout_at(AFTER_WINDOWS * number + 1) : -1;
+    int64_t ts = -1;
+    if (readout < 0 || !after_marker(number, 1, &ts)) continue;
+    int64_t first = readout + (window->first - (window->t + run->restart + 1));
+    int64_t last = first + (window->last - window->first);
+    int64_t done = window->kind == KIND_COLLISION ? first + 2 : last + RESULT_DELAY;
+    int64_t start = readout - window->t + 5;
+    int64_t rtime = done > start + 4 ? done : start + 4;
+    collided += window->kind == KIND_COLLISION;
+    checkf(ts == rtime + 3, "run %d: marker of the WAIT on W at ts %lld, expected %lld (W starts at %lld, %s)", number,
+           (long long)ts, (long long)(rtime + 3), (long long)first, kind_names[window->kind]);
+  }
+  report("%d runs, W a COLLISION null window in %d", after_run_count, collided);
+}
+
 const struct scenario eqr_flush_scenarios[] = {
     {"window_flush_open", build_window_flush_open, finish_flush},
     {"window_flush_close", build_window_flush_close, finish_flush},
@@ -1770,6 +2089,8 @@ const struct scenario eqr_flush_scenarios[] = {
     {"collision_discard_program", build_collision_discard_program, finish_collision_discard},
     {"collision_discard_stop", build_collision_discard_stop, finish_collision_discard},
     {"collision_discard_order", build_collision_discard_order, finish_collision_discard_order},
+    {"jump_inside_open", build_jump_inside_open, finish_flush},
+    {"jump_arm_inside_open", build_jump_arm_inside_open, finish_jump_arm_inside_open},
 };
 
 const int eqr_flush_scenario_count = (int)(sizeof eqr_flush_scenarios / sizeof eqr_flush_scenarios[0]);
