@@ -589,6 +589,15 @@ on record order, counters or program outcome.
        the flagged path. The marker of W's WAIT must be at RTIME + 3, with W's
        result in the result slots in F + 2 for a COLLISION window, F being its
        first ADC cycle, and 12 cycles after its last ADC cycle otherwise
+   * - ``jump_queued_inside_open``
+     - A window B queued right after an open window A, and a window C after
+       B, when a forward jump puts B's first ADC cycle 0 to 3 cycles after
+       the jump cycle while A is still open, with the program running or
+       halted. B and C must retire as TIMEBASE null windows, which is the
+       model's prediction for a case that the interface specification leaves
+       open (see `Known weaknesses`_). A's readout trigger on its stamp
+       confirms the stamps that place the jump, and a restarted program's
+       WAITs on B, C and A must all take the flagged path
    * - ``bus_around_start``
      - A NEXT_SHOT write, a program write and a program read with their
        access phases 2 to 6 cycles after a START write, whose program is a
@@ -641,7 +650,9 @@ A window armed before a jump whose first sample, on the new timebase, comes in
 the jump cycle or one of the two after it while a window from before the jump
 is still open can open in neither case. The interface specification does not
 say whether it then retires as a COLLISION or a TIMEBASE null window. The model
-predicts TIMEBASE, and no scenario sets this case up.
+predicts TIMEBASE. ``jump_queued_inside_open`` sets this case up with the
+window's first sample 0 to 3 cycles after the jump cycle, and the design
+retired it as a TIMEBASE null window in every run.
 
 A window whose first sample comes in the flush cycle or earlier has a
 readout trigger that left before the flush, so it is always kept. With a

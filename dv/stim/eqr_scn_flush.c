@@ -2071,6 +2071,156 @@ static void finish_jump_arm_inside_open(void) {
   report("%d runs, W a COLLISION null window in %d", after_run_count, collided);
 }
 
+/* Window B queued behind an open window A when the timebase jumps to a stamp that puts B's first sample k
+   cycles after the jump cycle, with k from 0 to 3, and window C queued behind B. B was not judged COLLISION
+   at its MEASURE, and A is still open when B's first sample comes, so B cannot open. The scenario expects B
+   to retire as a TIMEBASE null window with C, which is what the model predicts. The timebase is first set to
+   a known stamp, so that the stamp of B's first ADC cycle is known. */
+#define QUEUED_BASE 0xC0000000LL
+#define QUEUED_STRIDE 0x00100000LL
+#define QUEUED_SETTLE 10
+#define QUEUED_INTO_A 10
+#define QUEUED_CASES 4
+#define QUEUED_RUNS (2 * QUEUED_CASES)
+
+struct queued_run {
+  int halted;
+  int lead;
+  int jump;
+  int mask;
+  int64_t tref;
+  int64_t jump_to;
+  struct after_window window[AFTER_WINDOWS];
+};
+
+static struct queued_run queued_runs[QUEUED_RUNS];
+
+static void build_jump_queued_inside_open(void) {
+  load_calibration_delay(AFTER_DELAY, AFTER_SAMPLES);
+  int jumps = 0;
+  for (int number = 0; number < QUEUED_RUNS; number++) {
+    struct queued_run *run = &queued_runs[number];
+    memset(run, 0, sizeof *run);
+    run->halted = number >= QUEUED_CASES;
+    run->lead = number % QUEUED_CASES;
+    run->mask = mask_variant(number);
+
+    /* A long, B right after A and C after B, all armed before the jump */
+    struct after_window *open = &run->window[0];
+    struct after_window *queued = &run->window[1];
+    struct after_window *behind = &run->window[2];
+    open->t = AFTER_A_T;
+    open->offset = (number + 1) & 3;
+    open->length = AFTER_LONG;
+    after_place(open, open->t);
+    queued->length = AFTER_SHORT;
+    queued->t = after_target(queued, open->end + 1);
+    after_place(queued, queued->t);
+    behind->length = AFTER_SHORT;
+    behind->t = after_target(behind, queued->end + 1);
+    after_place(behind, behind->t);
+    run->jump = open->first + QUEUED_INTO_A;
+    open->kind = KIND_TIMED;
+    queued->kind = KIND_TIMEBASE;
+    behind->kind = KIND_TIMEBASE;
+    for (int index = 0; index < AFTER_WINDOWS; index++) run->window[index].shot = next_shot++ & 0xFFFF;
+    aborts += !run->halted;
+
+    uint64_t first[6];
+    int count = 0;
+    for (int index = 0; index < AFTER_WINDOWS; index++) {
+      const struct after_window *window = &run->window[index];
+      first[count++] = ins_measure(BASE_TREF, (uint32_t)window->t, window->offset, index, run->mask, window->length);
+    }
+    if (!run->halted) first[count++] = ins_waituntil(HOLD_TIME);
+    first[count++] = ins_halt();
+
+    /* Wait on B, C and A */
+    uint64_t words[3 + AFTER_WINDOWS * AFTER_BLOCK + 3];
+    int fail = AFTER_RESTART_PC + 3 + AFTER_WINDOWS * AFTER_BLOCK + 1;
+    int at = 0;
+    for (int index = 0; index < AFTER_WINDOWS; index++) words[at++] = ins_set(index, (int)run->window[index].shot);
+    at = after_block(words, at, 1, run->mask, after_code(number, 1), fail);
+    at = after_block(words, at, 2, run->mask, after_code(number, 2), fail);
+    at = after_block(words, at, 0, run->mask, after_code(number, 0), fail);
+    words[at++] = ins_halt();
+    words[at++] = ins_irq(FAIL_CODE);
+    words[at++] = ins_halt();
+
+    static char line[QUEUED_RUNS][160];
+    snprintf(line[number], sizeof line[number],
+             "run %d: program %s, jump at F%+d of A to the stamp of B's first ADC cycle less %d", number,
+             run->halted ? "halted" : "running", QUEUED_INTO_A, run->lead);
+    note(line[number]);
+    load_program(first, count);
+    for (int index = 0; index < at; index++) write_word(EQR_PROG(AFTER_RESTART_PC + index), words[index]);
+
+    /* Set the timebase, then start, so that TREF is base + QUEUED_SETTLE + 4 */
+    int64_t base = QUEUED_BASE + QUEUED_STRIDE * number;
+    jump_timebase((uint32_t)base);
+    jumps++;
+    idle(QUEUED_SETTLE);
+    run->tref = base + QUEUED_SETTLE + 4;
+    write_reg(EQR_START_PC, 0);
+    write_reg(EQR_CTRL, EQR_CTRL_START);
+    host = 0;
+    host_write(EQR_START_PC, AFTER_RESTART_PC);
+
+    /* Jump forward, so that B's first ADC cycle comes lead cycles after the jump cycle */
+    host_until(run->jump);
+    run->jump_to = run->tref + queued->first - run->lead;
+    jump_timebase((uint32_t)run->jump_to);
+    jumps++;
+    host_until(run->jump + 3);
+    host_write(EQR_CTRL, EQR_CTRL_START);
+    idle(4);
+    wait_halt(AFTER_HALT_LIMIT, EQR_STATE_HALTED);
+    expect_reg(EQR_STATUS, EQR_STATE_HALTED | (uint32_t)(fail - 1) << EQR_STATUS_PC_SHIFT,
+               EQR_STATUS_STATE_MASK | EQR_STATUS_PC_MASK << EQR_STATUS_PC_SHIFT);
+    drain(30000);
+  }
+
+  expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
+  expect_reg(EQR_ERR(EQR_ERR_COLLISION), 0, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_ABORTED), (uint32_t)aborts, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_TIMEBASE), (uint32_t)jumps, 0xFFFFFFFFu);
+  expect_reg(EQR_NEXT_SHOT, next_shot & 0xFFFFu, 0xFFFFFFFFu);
+  int records = 0;
+  for (int number = 0; number < QUEUED_RUNS; number++) records += AFTER_WINDOWS * popcount(queued_runs[number].mask);
+  expected_records = records;
+}
+
+static void finish_jump_queued_inside_open(void) {
+  static const char *const roles[AFTER_WINDOWS] = {"A", "B", "C"};
+  for (int number = 0; number < QUEUED_RUNS; number++) {
+    const struct queued_run *run = &queued_runs[number];
+
+    /* A's readout trigger on its stamp confirms the TREF that placed the jump */
+    int at_stamp = 0;
+    int64_t readout = run->tref + run->window[0].t;
+    for (int index = 0; index < seen_trigger_count(); index++) {
+      const struct eqr_stim_trigger_seen *entry = seen_trigger_at(index);
+      at_stamp += entry->channel == READOUT_CHANNEL && entry->ts == readout;
+    }
+    checkf(at_stamp == 1, "run %d: %d readout triggers at ts %lld, expected A's alone", number, at_stamp,
+           (long long)readout);
+    for (int index = 0; index < AFTER_WINDOWS; index++) {
+      const struct after_window *window = &run->window[index];
+      struct window_plan copy;
+      memset(&copy, 0, sizeof copy);
+      copy.shot = window->shot;
+      copy.mask = run->mask;
+      copy.kind = window->kind;
+      copy.length = window->length;
+      check_window(number, roles[index], &copy);
+      int64_t ts = -1;
+      int path = after_marker(number, index, &ts);
+      checkf(path == 2, "run %d: WAIT on %s took %s, expected the flagged path", number, roles[index],
+             path == 0 ? "no single path" : "the clean path");
+    }
+  }
+}
+
 const struct scenario eqr_flush_scenarios[] = {
     {"window_flush_open", build_window_flush_open, finish_flush},
     {"window_flush_close", build_window_flush_close, finish_flush},
@@ -2091,6 +2241,7 @@ const struct scenario eqr_flush_scenarios[] = {
     {"collision_discard_order", build_collision_discard_order, finish_collision_discard_order},
     {"jump_inside_open", build_jump_inside_open, finish_flush},
     {"jump_arm_inside_open", build_jump_arm_inside_open, finish_jump_arm_inside_open},
+    {"jump_queued_inside_open", build_jump_queued_inside_open, finish_jump_queued_inside_open},
 };
 
 const int eqr_flush_scenario_count = (int)(sizeof eqr_flush_scenarios / sizeof eqr_flush_scenarios[0]);
