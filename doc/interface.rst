@@ -611,8 +611,8 @@ A null window produces, for every enabled tone, one result and one record with
 zero IQ, state NONE, confidence 0, decision cycle 0 and its cause flag. It
 never opens on the feedline. A window becomes null when:
 
-* its first sample is at or before the last sample of the previous armed
-  window that was not itself null (COLLISION);
+* when it is armed, its first sample is at or before the last sample of the
+  previous armed window that was not null at that time (COLLISION);
 * its readout trigger is discarded by an abort or a host stop before it leaves
   (ABORTED);
 * a timebase jump happens while it is queued (TIMEBASE).
@@ -625,10 +625,11 @@ armed after a jump is not judged against the windows before it. The end is
 forgotten in the jump cycle, so the window of a MEASURE that executes in that
 cycle counts as armed after the jump. In the cycle of the discard, the queued
 windows become null before the window of a MEASURE in that cycle is judged, so
-it does not collide with them. Only one window can be open, so a window whose
-first sample comes while a window from before the jump is still open is a
-COLLISION null window. It leaves the queue in cycle F + 1, as a window that
-opens does.
+it does not collide with them. Only one window can be open, so a window armed after the jump whose first
+sample comes while a window from before the jump is still open is a COLLISION
+null window. It leaves the queue in cycle F + 1, as a window that opens does.
+A window armed before the jump whose first sample comes while that window is
+still open retires as a TIMEBASE null window, as every queued window does.
 
 An ADC overrange bit in a cycle with ``adc_valid_i`` low is ignored, and
 those samples count as missing.

@@ -593,9 +593,8 @@ on record order, counters or program outcome.
      - A window B queued right after an open window A, and a window C after
        B, when a forward jump puts B's first ADC cycle 0 to 3 cycles after
        the jump cycle while A is still open, with the program running or
-       halted. B and C must retire as TIMEBASE null windows, which is the
-       model's prediction for a case that the interface specification leaves
-       open (see `Known weaknesses`_). A's readout trigger on its stamp
+       halted. B and C must retire as TIMEBASE null windows, as the
+       interface specification, section Null windows, gives. A's readout trigger on its stamp
        confirms the stamps that place the jump, and a restarted program's
        WAITs on B, C and A must all take the flagged path
    * - ``bus_around_start``
@@ -645,14 +644,6 @@ checked again, so an opened window would then fail the run. The model also
 follows only the null outcome in the result slots and in the cycles in which
 the window's records start, so an opened window can fail a WAIT on it or the
 record order check.
-
-A window armed before a jump whose first sample, on the new timebase, comes in
-the jump cycle or one of the two after it while a window from before the jump
-is still open can open in neither case. The interface specification does not
-say whether it then retires as a COLLISION or a TIMEBASE null window. The model
-predicts TIMEBASE. ``jump_queued_inside_open`` sets this case up with the
-window's first sample 0 to 3 cycles after the jump cycle, and the design
-retired it as a TIMEBASE null window in every run.
 
 A window whose first sample comes in the flush cycle or earlier has a
 readout trigger that left before the flush, so it is always kept. With a
