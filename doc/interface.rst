@@ -351,15 +351,15 @@ windows cannot use more. The integrated sum after window cycle k is
    Im(w D) = w.re * D.im + w.im * D.re
 
 Each weighted product is below 2^35 in magnitude and is added exactly. S is
-kept at ``ACC_W = 36 + log2(MAX_WINDOW)`` bits per component, which cannot
-wrap at full scale over MAX_WINDOW cycles. The integrated IQ of a result is
+kept at ``ACC_W`` bits per component, which cannot wrap at full scale over
+MAX_WINDOW cycles. The integrated IQ of a result is
 
 .. code-block:: text
 
    IQ = rnd(S, log2(MAX_WINDOW) + 18)
 
 per component. One output LSB is 1/8 of an ADC LSB of constant input under a
-full-scale real weight over MAX_WINDOW cycles: a constant input of one ADC LSB
+full-scale real weight over MAX_WINDOW cycles. A constant input of one ADC LSB
 on I, with F = 0, P = 0 and ``w = 32767`` over MAX_WINDOW cycles, reads
 8 LSB. Every component is below 2^17 in magnitude, so the 32-bit output
 never clips.
@@ -373,9 +373,8 @@ same samples, calibration, phase words and weights, and computes in double
 precision: the correction without rounding, the exact sine and cosine of
 ``2 pi phi / 2^32``, the mix and the weighted sum without rounding over the
 same window cycles as the result (up to the decision cycle of an early
-result), and one
-round half up of ``S / (2^18 MAX_WINDOW)`` at the output, with S counted in
-units of 1/16 ADC LSB times the weight LSB.
+result), and one round half up of ``S / (2^18 MAX_WINDOW)`` at the output,
+with S counted in units of 1/16 ADC LSB times the weight LSB.
 
 The bound below holds for every MAX_WINDOW, because the output scale grows
 with the window. An error of at most e ADC LSB in each component of every
@@ -496,13 +495,13 @@ boundary ``s_ij`` is positive on the side of state j. The state is:
      - NONE
      - 0
 
-The rows are tried in order. The roundings above move each s by less than 6
+The rows are tried in order. The roundings above move each s by at most 5.5
 from its value in exact arithmetic, so the rounding allowance is 6. GUARD is
-set on a NONE result and on every result whose margin is below ``guard + 6``.
-The confidence code is 0 on a result with GUARD. Otherwise it is 3 when the
-margin is at least ``conf_hi``, 2 when it is at least ``conf_lo`` and 1
-otherwise. ``u * u + v * v > radius2`` sets OUTLIER. Any clipping in z, u or v
-sets SATURATED.
+set on a NONE result and on every result whose margin is below ``guard`` plus
+the rounding allowance, ``guard + 6``. The confidence code is 0 on a result
+with GUARD. Otherwise it is 3 when the margin is at least ``conf_hi``, 2 when
+it is at least ``conf_lo`` and 1 otherwise. ``u * u + v * v > radius2`` sets
+OUTLIER. Any clipping in z, u or v sets SATURATED.
 
 An early result is not discriminated. Its state is the one its threshold
 compare decided, its confidence code is 3, and it carries EARLY. The guard,
@@ -527,8 +526,8 @@ the cable delay of D whole cycles and d samples, its first sample is
    n0 = 4 (T + D) + o + d
 
 and its last sample is ``n0 + 4L - 1``. Window cycle k covers samples
-``n0 + 4k`` to ``n0 + 4k + 3``. Windows are queued (depth 4) and open at their
-exact first sample, back to back at full rate when one starts right after the
+``n0 + 4k`` to ``n0 + 4k + 3``. Windows are queued and open at their exact
+first sample, back to back at full rate when one starts right after the
 other.
 
 Every window takes one of the 4 entries of the window queue from the cycle
@@ -537,15 +536,15 @@ the cycle stamped F leaves the queue in cycle F + 1 when it opens, unless a
 window armed ahead of it is still queued. A window judged COLLISION at its
 MEASURE leaves in cycle F + 1 as a window that opens does, or with the
 discarded windows when an abort or stop discards its trigger, or with the
-windows that a timebase jump retires. A window never
-leaves before a window armed ahead of it. Any other window that is already null
-when it reaches the head of the queue leaves in the first cycle in which it is
-at the head, and that is 3 cycles after its MEASURE at the earliest. Two
-windows whose first samples are in one ADC cycle leave together when one of
-them opens, unless the other has been discarded by then. A discarded window
-leaves as a null window at the head does. When neither opens, the window armed first leaves in F + 1 and the
-other in F + 2, so a null window behind such a pair whose first sample is in
-F + 1 leaves in F + 3. A window that retires as a null window has its null
+windows that a timebase jump retires. A window never leaves before a window
+armed ahead of it. Any other window that is already null when it reaches the
+head of the queue leaves in the first cycle in which it is at the head, and
+that is 3 cycles after its MEASURE at the earliest. Two windows whose first
+samples are in one ADC cycle leave together when one of them opens, unless the
+other has been discarded by then. A discarded window leaves as a null window at
+the head does. When neither opens, the window armed first leaves in F + 1 and
+the other in F + 2, so a null window behind such a pair whose first sample is
+in F + 1 leaves in F + 3. A window that retires as a null window has its null
 result in the result slots, and at the record builder, in the cycle after it
 leaves. An entry that leaves in cycle c can be taken by a MEASURE that executes
 in cycle c + 1. A MEASURE that finds all four entries taken in cycle c stalls,
@@ -554,8 +553,8 @@ even when one of them leaves in c.
 Result flags
 ^^^^^^^^^^^^
 
-Each result carries the following flags. Bits 0 to 9 are error flags: a result
-with any of them set is flagged. Bit 10 is not an error.
+Each result carries the following flags. Bits 0 to 9 are error flags, and a
+result with any of them set is flagged. Bit 10 is not an error.
 
 .. list-table::
    :header-rows: 1
@@ -583,8 +582,7 @@ with any of them set is flagged. Bit 10 is not an error.
      - the radius test failed
    * - 5
      - GUARD
-     - the margin is below ``guard`` plus the rounding allowance, or the state
-       is NONE
+     - the guard rule under `Discrimination`_
    * - 6
      - COLLISION
      - null window, see below
@@ -764,8 +762,8 @@ zero and are ignored.
      - MEASURE (32 to MAX_WINDOW)
    * - ``t``
      - [19:0]
-     - TRIG, MEASURE, SETREF, WAITUNTIL (time offset, unsigned); WAIT (timeout
-       in cycles)
+     - TRIG, MEASURE, SETREF, WAITUNTIL (time offset, unsigned), WAIT
+       (timeout in cycles)
    * - ``target``
      - [9:0]
      - JUMP, LOOP
@@ -888,7 +886,8 @@ Opcodes:
      - Jump to ``target``
    * - 9
      - LOOP
-     - ``reg = reg - 1``; jump to ``target`` when the new value is not zero
+     - ``reg = reg - 1``, then jump to ``target`` when the new value is not
+       zero
    * - 10
      - SET
      - ``reg = imm``
@@ -923,11 +922,11 @@ that cycle.
 MEASURE also stalls while the window queue is full, while fewer record credits
 than enabled tones are free, or while eight shots are armed whose records have
 not all entered the record FIFO (see `Records`_ for when they enter). When it
-executes, it schedules the readout trigger, arms the window with the next shot id, writes that id to ``reg``,
-reserves one record credit per enabled tone, prepares the result slot of each
-enabled tone and increments the next shot id (mod 2^16). A tone mask with a
-bit at or above NUM_TONES, an empty mask or a length outside 32 to MAX_WINDOW
-aborts with cause PROGRAM.
+executes, it schedules the readout trigger, arms the window with the next shot
+id, writes that id to ``reg``, reserves one record credit per enabled tone,
+prepares the result slot of each enabled tone and increments the next shot id
+(mod 2^16). A tone mask with a bit at or above NUM_TONES, an empty mask or a
+length outside 32 to MAX_WINDOW aborts with cause PROGRAM.
 
 There are 128 record credits, one per record the record FIFO can hold. A
 credit returns two cycles after the sink accepts the last beat of its record,
@@ -1011,8 +1010,8 @@ set, LAST is left alone, RTIME is set to the timestamp of the cycle after the
 timeout, and the program continues at ``timeout_target``. A BRANCH on the
 timeout path therefore takes its flag policy and never acts on the bits of an
 earlier WAIT. The first instruction of the timeout path executes exactly
-``t + 2`` cycles after the cycle in which the WAIT started. When a result completes the WAIT in the same cycle as the timeout, the result
-wins.
+``t + 2`` cycles after the cycle in which the WAIT started. When a result
+completes the WAIT in the same cycle as the timeout, the result wins.
 
 WAIT on a peer
 ^^^^^^^^^^^^^^
@@ -1159,8 +1158,9 @@ frame after it counts nothing lost but carries the LOSS mark. A frame dropped
 for its CRC does not, so the next good frame also counts it as lost. A reset,
 an enable and the emptying of the queues at a timebase jump clear every mark
 owed, so only a bad CRC after them marks the frame that sets the base. A frame
-is checked, and enters the queue, in the cycle after it was on the port. A pop by the sequencer in that cycle or in the cycle
-the frame was on the port makes room for it in a full queue.
+is checked, and enters the queue, in the cycle after it was on the port. A pop
+by the sequencer in that cycle or in the cycle the frame was on the port makes
+room for it in a full queue.
 
 The CRC, LOST_FRAMES and QUEUE_OVERFLOW counters count a frame 2 cycles after
 it was on the port.
@@ -1264,10 +1264,10 @@ The record builder starts at most one record every other cycle, in shot
 order and in tone order within a shot. A record can start one cycle after a
 WAIT could first see its result or its null window in the result slots, and
 two or more cycles after the previous record of any shot started. Its header
-beat enters the record FIFO in the cycle after the start and its IQ beat in the cycle after that. A shot leaves the count of
-eight armed shots 2 cycles after the IQ beat of its last record enters, so a
-MEASURE stalled only by that count executes in the fourth cycle after the
-start of that record.
+beat enters the record FIFO in the cycle after the start and its IQ beat in
+the cycle after that. A shot leaves the count of eight armed shots 2 cycles
+after the IQ beat of its last record enters, so a MEASURE stalled only by that
+count executes in the fourth cycle after the start of that record.
 
 The record FIFO holds 256 beats, and MEASURE reserves space for its records
 before it arms (see `Trigger scheduling`_), so a record is never dropped. A
@@ -1386,12 +1386,12 @@ Global registers
    * - 0x0024
      - PEER_ENABLE
      - RW
-     - [6:0] one bit per peer port; bits at or above NUM_PEERS read 0
+     - [6:0] one bit per peer port. Bits at or above NUM_PEERS read 0.
    * - 0x0028
      - PEER_DELAY
      - RW
-     - [4p+2:4p] delay in cycles of peer port p (0 to 7); fields of ports at
-       or above NUM_PEERS read 0
+     - [4p+2:4p] delay in cycles of peer port p (0 to 7). Fields of ports at
+       or above NUM_PEERS read 0.
 
 ``irq_o`` is high in exactly the cycles in which a read of IRQ_STATUS and one
 of IRQ_ENABLE with that cycle as access phase would return a common set bit
@@ -1673,7 +1673,7 @@ Every calibration register and table has a shadow and an active copy. The
 host writes and reads the shadow copy, and the datapath uses the active one.
 Writing CTRL.SWAP makes a swap pending. The swap applies in the first cycle in
 which no window is queued, open or in the datapath pipeline, and exchanges the
-whole bank in that cycle: every register copies shadow to active, and each
+whole bank in that cycle. Every register copies shadow to active, and each
 tone's table changes bank only if it was written since the last swap.
 
 A window counts as in the datapath from the cycle after its MEASURE executes.
@@ -1796,9 +1796,6 @@ trigger moves later by the same number of cycles.
 Accuracy
 --------
 
-The design computes the arithmetic of the datapath exactly as written above,
-so its integrated IQ equals that arithmetic to the bit. The target is the
-bound under `Precision`_: every result without OVERRANGE, SATURATED or
-TIMEBASE is within 2 LSB of the ideal result. The reference model computes
-both the bit-true and the ideal result, and the testbench checks the bound
-against the ideal one.
+The design computes the arithmetic of the datapath exactly as written under
+`Datapath arithmetic`_, so its integrated IQ equals that arithmetic to the
+bit. Its distance from the ideal result is bounded under `Precision`_.
