@@ -50,33 +50,39 @@ Tests
        ``make tb-test SCENARIO=registers TB_SEED=4``).
 
 Every record is compared with the model's bit-true result, which must match
-exactly. Every record that carries no OVERRANGE, SATURATED or TIMEBASE flag is
-also compared with the model's ideal result (exact sine and cosine, unrounded
-correction, one rounding at the output), and more than 2 LSB fails the
-scenario. Each scenario prints its largest deviation from the ideal result.
+exactly, except the fields of the results that the model does not follow (see
+`Known weaknesses`_). Every record that the model follows and that carries no
+OVERRANGE, SATURATED or TIMEBASE flag is also compared with the model's ideal
+result (exact sine and cosine, unrounded correction, one rounding at the
+output), and more than 2 LSB fails the scenario. Each scenario prints its
+largest deviation from the ideal result.
 
 The confidence code and the GUARD, OUTLIER and SATURATED flags of a full
 result are predicted bit-true from the integer chain of the interface
 specification, section Discrimination. OUTLIER is the integer compare of
 ``u * u + v * v`` with ``radius2`` on the rounded and saturated u and v, so it
 is compared exactly on every record that the model follows, and so are the
-OUTLIER counter, IRQ_STATUS.ERROR and ``irq_o`` that it drives. The expected state depends on
-GUARD. On a result without GUARD it is the model's double-precision state,
-computed from the same sum without rounding, so a design state that differs
-from it is a mismatch with no tolerance. On a result with GUARD it is the
-state of the integer chain. The double-precision path decides nothing else.
-``make model-test`` checks the radius compare at ``radius2`` equal to
+OUTLIER counter, IRQ_STATUS.ERROR and ``irq_o`` that it drives. ``make
+model-test`` checks the radius compare at ``radius2`` equal to
 ``u * u + v * v`` and one below it on a case where z, u and v all round, and
-z at either 18-bit limit after rounding and one past it. It also draws 400,000
+z at either 18-bit limit after rounding and one past it.
+
+The expected state follows the guard rule of the same section. The model sets
+GUARD from its own integer chain, on a NONE state or a margin below ``guard``
+plus the rounding allowance, and the GUARD flag of the record is compared
+exactly. On a result without GUARD the expected state is the model's
+double-precision state, computed from the same sum without rounding and with
+the same clipping, so a design state that differs from it is a mismatch with
+no tolerance. On a result with GUARD it is the state of the integer chain. The
+double-precision path decides nothing else. ``make model-test`` draws 400,000
 points near the boundaries, at the largest rotations and normals, and checks
 that no result without GUARD has a double-precision state other than its
-integer one.
-Its guard band cases put guard at 1, 5, 6 and 7 and at every value from
-2^21 - 7 to 2^21 - 1, where ``guard + 6`` no longer fits the 21-bit field.
-They also set the confidence levels to 0, to the guard, between the guard and
-``guard + 6``, above each other in reverse order and at 2^21 - 1, on margins
-up to 1,572,795, the largest that z at one 18-bit limit and the centre at the
-other give without clipping.
+integer one. Its guard band cases put guard at 1, 5, 6 and 7 and at every
+value from 2^21 - 7 to 2^21 - 1, where ``guard + 6`` no longer fits the
+21-bit field. They also set the confidence levels to 0, to the guard, between
+the guard and ``guard + 6``, above each other in reverse order and at
+2^21 - 1, on margins up to 1,572,795, the largest that z at one 18-bit limit
+and the centre at the other give without clipping.
 
 The scoreboard also checks the order of records and capture packets on the
 stream. The model gives the cycles in which the two beats of each record enter
@@ -85,10 +91,10 @@ it. A record counts as waiting from the second cycle after its IQ beat
 entered, as the Capture section of the interface specification states. When a
 capture packet ends in a cycle in which a record is waiting, the next packet
 must be a record. A record that is not yet waiting when a capture packet ends
-may follow the next capture packet. A record must end with TLAST on its second beat and a capture
-packet on the beat that its header counts, so a packet cut into the other
-fails. Each scenario prints how many capture packets ended and how many of them
-had a record waiting.
+may follow the next capture packet. A record must end with TLAST on its
+second beat and a capture packet on the beat that its header counts, so a
+packet cut into the other fails. Each scenario prints how many capture
+packets ended and how many of them had a record waiting.
 
 ``irq_o`` is compared in every cycle with the model's prediction, which follows
 the read timing of IRQ_STATUS and IRQ_ENABLE. Every counter increment and
@@ -141,7 +147,7 @@ Mutants
 -------
 
 The table ``dv/mutants/mutants.tsv`` lists 38 one-line faults, 19 in control
-logic and 19 in the arithmetic datapath. These are deliberate test bugs: each
+logic and 19 in the arithmetic datapath. These are deliberate test bugs. Each
 is applied only to a copy of the repository and never to the product. The
 first 30 lines were drawn once with ``shuf`` by ``scripts/mutants.py draw``,
 15 in each class, and each fault was taken from a fixed list of operators.
@@ -570,17 +576,19 @@ Known weaknesses
 ^^^^^^^^^^^^^^^^
 
 The model does not follow a result with TIMEBASE, or one whose window read a
-kernel entry that was not written since power-up. Its state, confidence code
-and discriminator flags are not compared, and because the model cannot tell
-whether it counted as OUTLIER or GUARD, IRQ_STATUS is left unchecked until a
-W1C write clears IRQ_STATUS.ERROR, and the OUTLIER and GUARD counters until
-each is cleared. ``irq_o`` is left unchecked over the same span only in the
-cycles in which IRQ_ENABLE holds ERROR. ``capture_unaligned``,
-``capture_stall``, ``capture_back_to_back`` and ``stream_share`` write no
-kernel, so none of their records is followed. They leave ERROR disabled, so
-``irq_o`` is still checked in every cycle. ``capture_calibrated`` runs the
-same capture cases with every kernel written and ERROR enabled, follows all
-of its records and checks ``irq_o`` in every cycle.
+kernel entry that was not written since power-up. The IQ, state, confidence
+code and discriminator flags of such a result are not compared, nor, on a tone
+with early decision enabled, its decision cycle, EARLY, OVERRANGE and GAP.
+Because the model cannot tell whether the result counted as OUTLIER or GUARD,
+IRQ_STATUS is left unchecked until a W1C write clears IRQ_STATUS.ERROR, and the
+OUTLIER and GUARD counters until each is cleared. ``irq_o`` is left unchecked
+over the same span only in the cycles in which IRQ_ENABLE holds ERROR.
+``capture_unaligned``, ``capture_stall``, ``capture_back_to_back`` and
+``stream_share`` write no kernel, so none of their records is followed. They
+leave ERROR disabled, so ``irq_o`` is still checked in every cycle.
+``capture_calibrated`` runs the same capture cases with every kernel written
+and ERROR enabled, follows all of its records and checks ``irq_o`` in every
+cycle.
 
 A window whose readout trigger an abort or a host stop discards becomes null
 in the second cycle after the cycle in which the flush takes effect. Up to a
@@ -638,10 +646,10 @@ fails or leaves no data. ``make coverage`` reads the data of that run, and runs
 the suite first only when the data is missing or older than the testbench
 binary. It merges the data with ``verilator_coverage``, and
 ``dv/coverage/report.py`` then reports the lines and branches of each RTL file
-in ``rtl/eqr.f`` and in total. The testbench and
-the bound checkers under ``rtl/sva/`` are not counted. A line or branch is
-counted once over all instances of its module, and a line is covered only when
-every block that Verilator places on it has run.
+in ``rtl/eqr.f`` and in total. The testbench and the bound checkers under
+``rtl/sva/`` are not counted. A line or branch is counted once over all
+instances of its module, and a line is covered only when every block that
+Verilator places on it has run.
 
 The target fails when any of the following holds:
 
@@ -756,9 +764,9 @@ design to the reference queue or WAIT count of a harness. A harness follows one
 watched frame, while ``helper_watch`` in the checker compares every queued
 frame. The assumptions of ``seq_results`` and ``seq_wait`` on the neighbouring
 units are asserted in the checker as well, so a simulation shows whether they
-hold. The assumptions of ``stream_records`` have no simulation counterpart, and the
-record order under the full input range is checked by the checker properties
-named above.
+hold. The assumptions of ``stream_records`` have no simulation counterpart,
+and the record order under the full input range is checked by the checker
+properties named above.
 
 Window queue equivalence
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -962,12 +970,12 @@ own check, and against the whole top-level suite, as follows::
        The 97 scenarios of the suite before the window flush scenarios pass
        with the fault in place (``make tb-test`` at NUM_TONES 2, MAX_WINDOW
        64 and NUM_PEERS 1). Of the window flush scenarios, run on a copy with
-       the fault, ``window_flush_open``,
-       ``window_flush_close``, ``window_flush_arm``, ``window_flush_jump``
-       and ``window_flush_collision`` fail. The first to fail is
-       ``window_flush_open``: three windows are queued with the head off
-       slot 0, a PROGRAM abort keeps one, and the refilled shot after it
-       comes out as a COLLISION null record.
+       the fault, ``window_flush_open``, ``window_flush_close``,
+       ``window_flush_arm``, ``window_flush_jump`` and
+       ``window_flush_collision`` fail. The first to fail is
+       ``window_flush_open``, in which three windows are queued with the
+       head off slot 0, a PROGRAM abort keeps one, and the refilled shot
+       after it comes out as a COLLISION null record.
 
 Continuous integration
 ----------------------
@@ -977,8 +985,7 @@ Continuous integration
 mutants`` in that order. Each target runs its own jobs side by side, ``JOBS``
 at a time (the number of cores unless you set it), and the output of each job
 is kept together or in its own log, so that a failure names the build,
-scenario or proof. A job that cannot
-run fails its target.
+scenario or proof. A job that cannot run fails its target.
 
 .. list-table::
    :header-rows: 1
@@ -990,11 +997,12 @@ run fails its target.
        file in ``rtl/`` and ``rtl/sva/``, and Verilator ``-Wall`` without and
        with the bound checkers and slang on each of the five builds
    * - ``make test``
-     - The model test and the NCO, integrator and sequencer unit tests side by
-       side, then ``make tb-suite`` (the default build's suite with coverage
-       and assertions on, one process per scenario), then ``make
-       tb-test-ends`` (the four range-end testbenches built side by side, then
-       one process per scenario and build)
+     - The model test and the NCO, integrator, sequencer and window queue
+       unit tests side by side (``make unit-test``), then ``make tb-suite``
+       (the default build's suite with coverage and assertions on, one
+       process per scenario), then ``make tb-test-ends`` (the four range-end
+       testbenches built side by side, then one process per scenario and
+       build)
    * - ``make elab``
      - Yosys on each of the five builds
    * - ``make coverage``
@@ -1020,21 +1028,22 @@ At ``-O0`` the build took 70 s of CPU time, but the same scenario ran for
 Stage times
 ^^^^^^^^^^^
 
-Three runs of the whole of ``.ci/run`` have been timed to their end, each on
-a clean clone with an empty HOME, and all three passed. On the CI machine,
-with eight cores, it took 2,131 s (36 minutes). Pinned to two cores of an
-8-core machine with ``taskset -c 0,1``, it took 6,726 s (112 minutes), within
-the two hours that a two-core machine allows. The other six cores of that
+Four runs of the whole of ``.ci/run`` have been timed to their end, each on
+a clean clone with an empty HOME, and the first three passed. On the CI
+machine, with eight cores, it took 2,131 s (36 minutes). Pinned to two cores
+of an 8-core machine with ``taskset -c 0,1``, it took 6,726 s (112 minutes),
+within the two hours that a two-core machine allows. The other six cores of that
 machine ran two layouts and several testbench builds throughout, so the pinned
 run shared memory bandwidth and disk with them, and its time is an upper
 figure. Of the 112 minutes, the 34 mutant copies that CI then ran took 39, one
-at a time. The latest run, on eight cores with 116 scenarios in the default
+at a time. A later run, on eight cores with 116 scenarios in the default
 suite, took 3,348 s (56 minutes), with a layout run beside it for its first
 10 minutes and a netlist test for its first 20. The latest run, with 139
 scenarios in the default suite, took 1,934 s (32 minutes) on eight cores that
 it shared with two layout runs throughout. Its suite of the default build
 simulated in 200 s and the range ends in 189 s, and the 35 mutant copies,
-four at a time, took 2,317 s of run time between them.
+four at a time, took 2,317 s of run time between them. Apart from the
+mutants, which were all killed, its outcome is not recorded here.
 
 The stages below were timed one at a time on an 8-core machine that was
 shared with two layout runs and other builds (load average between 15 and
@@ -1096,6 +1105,6 @@ as many compile groups as build jobs, so with two jobs the largest groups took
 core. In the suite, ``fault_mix`` took 252 s of CPU time and set the length of
 the run, and the three accuracy runs took about 90 s each. The range-end
 suite and a full ``make mutants`` were not timed as stages, only within the
-runs of ``.ci/run`` above. ``make tb-test-ends`` was run
-on one small build with two scenarios and a name that does not exist, which it
-reported as a failure.
+runs of ``.ci/run`` above. ``make tb-test-ends`` was run on one small build
+with two scenarios and a name that does not exist, which it reported as a
+failure.
