@@ -11,8 +11,8 @@ not implemented. Each row names the test or run that covers it, or says that
 there is none.
 
 Tests named ``tb:<name>`` are scenarios of the top-level testbench, run by
-``make tb-test``. ``integ-test``, ``nco-test``, ``seq-test`` and
-``model-test`` are the unit and model tests of the same names.
+``make tb-test``. ``integ-test``, ``nco-test``, ``seq-test``, ``window-test``
+and ``model-test`` are the unit and model tests of the same names.
 
 First review
 ------------
@@ -519,19 +519,18 @@ Review of the area budgets and the NCO slope format
 ----------------------------------------------------
 
 The full build came to 1.70 million cells, far above the architecture's
-estimate, so the architecture now gives area budgets per unit (L3). The
-demodulator was first cut by exact rewrites, which change no number format.
-A narrower slope correction of the NCO was then proposed as a format change
-and given to a reviewer who read only the requirements and the Datapath
-arithmetic section with the proposal. The reviewer recomputed the slope and
-product ranges, swept all 2^30 table offsets of one quadrant against exact
-sine and cosine, built a worst-case window at MAX_WINDOW 64 and 512, and
-measured the spurs with a NumPy FFT at 45 frequency words. The bound holds
-(0.91 LSB before the output rounding in the joint worst case, spurs at
--119.7 dBc at worst). A1 and A2 are the reviewer's findings. The format is
-now the specification's (Datapath arithmetic, sections NCO and Precision), in
-the RTL, the table generator, the reference model and the NCO unit test's
-model.
+estimate, so each unit now has an area budget (L3). The demodulator was first
+cut by exact rewrites, which change no number format. A narrower slope
+correction of the NCO was then proposed as a format change and given to a
+reviewer who read only the requirements and the Datapath arithmetic section
+with the proposal. The reviewer recomputed the slope and product ranges, swept
+all 2^30 table offsets of one quadrant against exact sine and cosine, built a
+worst-case window at MAX_WINDOW 64 and 512, and measured the spurs with a NumPy
+FFT at 45 frequency words. The bound holds (0.91 LSB before the output rounding
+in the joint worst case, spurs at -119.7 dBc at worst). A1 and A2 are the
+reviewer's findings. The format is now the specification's (Datapath
+arithmetic, sections NCO and Precision), in the RTL, the table generator, the
+reference model and the NCO unit test's model.
 
 .. list-table::
    :header-rows: 1
@@ -685,9 +684,9 @@ has not been reviewed again.
      - The states agree when guard exceeds ``(|p| + |q|) / 2^15 + 0.5`` (at
        most 2.5) for every boundary, so a guard of 3 or more covers any
        coefficients, and tests of the proposal keep their guards there. The
-       present arithmetic's bound is given as well (up to 5.5 LSB, so a guard
-       of 6 or more), with a note that the interface specification states no
-       minimum guard today.
+       present arithmetic's bound is given as well (up to 5.5 LSB). The
+       rounding allowance of the later guard rule covers both bounds for
+       every guard (see `Review of the guard rule`_).
      - none yet (not implemented)
    * - D6
      - The rotation stage is removed and four stages are still counted. If
@@ -734,7 +733,7 @@ against 5.5, about 4.33 by analysis), the stage table keeps the result in
 stage 12, and the fixes of D1 to D7 close their failing cases except as C1 and
 C3 say. No high fault was found. C1, C2 and C4 are medium, C3, C5 and C6 low.
 The proposal is not in the RTL or the model, and its text has not been
-changed for these findings.
+changed for C1 to C4. The guard rule reviewed below answers C5 and C6.
 
 .. list-table::
    :header-rows: 1
@@ -805,15 +804,19 @@ changed for these findings.
        flagged GUARD. This happened for 2,580 of 200,000 random calibrations
        at their smallest safe guard.
      - low
-     - Add a step that raises the guard above ``(|p| + |q|) / 2^15 + 0.5``,
-       or to 3.
+     - Answered by the guard rule. GUARD is set on every margin below
+       ``guard`` plus the rounding allowance of 6, which exceeds the bound of
+       2.5 LSB, so no conversion step has to raise the guard.
      - none yet (not implemented)
    * - C6
      - The text does not say that the interface rule that a state must equal
        the model's gains the minimum guard, whether a result with clipped z
        is exempt, or how the double-precision path saturates z.
      - low
-     - Add these to the Discrimination section with the arithmetic.
+     - Answered by the guard rule. The Discrimination section compares the
+       state on every full result without GUARD, exempts no clipped result,
+       and gives the double-precision path the same clipping as the integer
+       chain.
      - none yet (not implemented)
 
 Review of the guard rule
@@ -982,8 +985,9 @@ findings, and each names the change and the run that covers it.
        the design gave state 1, confidence 1 and no GUARD, where the exact
        s01 is -0.09.
      - high
-     - GUARD is set below ``guard + 6``, the rounding allowance, and GUARD
-       gives confidence 0 (see `Review of the guard rule`_).
+     - GUARD is set when the margin is below ``guard`` plus the rounding
+       allowance of 6, and GUARD gives confidence 0 (see `Review of the guard
+       rule`_).
      - ``tb:guard_edge``, ``tb:guard_low_levels``, ``tb:guard_top_levels``,
        ``tb:guard_wide_margins``, ``integ-test``, ``model-test``
    * - T10
