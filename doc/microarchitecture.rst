@@ -1145,7 +1145,7 @@ Of the 797 registers of the lane after the work, 252 are the calibration copy
 copies), 205 carry the result identity, the integrated IQ and the valid bit
 through stages 9 to 11, and the rest hold x, y, the distances, the sum of
 squares and the result. The products (encoders, rows, trees and final adders,
-with the squares) take about 24,000 of the 29,571 cells, so the budget cannot
+with the squares) take about 24,000 of that run's 29,571 cells, so the budget cannot
 be met by trimming registers. The change of
 arithmetic that would meet it is proposed under `Proposed format changes`_.
 
@@ -1796,9 +1796,9 @@ holds u and v now, to avoid a fanout of over 300 from one copy.
 Area estimate
 ^^^^^^^^^^^^^
 
-The estimate starts from the one-tone run of the present RTL (``make synth
+The estimate starts from the one-tone run before the guard level (``make synth
 SYN_VARIANT=t1_eqr_discriminator EQR_TOP=eqr_discriminator
-EQR_NUM_TONES=1``, 29,571 cells) and its breakdown under
+EQR_NUM_TONES=1``, 29,571 cells, where the present RTL gives 30,022) and its breakdown under
 `Discriminator area`_. It removes 3,916 cells of rotation Booth rows, 90 of
 their two encoders, the 48 registers of the rotation digits, and 4,115 gates
 of the lane for the rotation trees, final adders, clip and copies of u and v.

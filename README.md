@@ -61,7 +61,7 @@ the register header `sw/eqr_regs.h`.
 ## Builds
 
 The build is set by three defines read by `rtl/eqr_pkg.sv`:
-`EQR_NUM_TONES` (1 to 8, default 8), `EQR_MAX_WINDOW` (64 to 512, default 256)
+`EQR_NUM_TONES` (1 to 8, default 8), `EQR_MAX_WINDOW` (64, 128, 256 or 512, default 256)
 and `EQR_NUM_PEERS` (0 to 7, default 7). The make variables `NUM_TONES`,
 `MAX_WINDOW` and `NUM_PEERS` pass them to the tests. The RTL file lists are
 `rtl/eqr.f` (design) and `rtl/eqr_sva.f` (bound checkers).
@@ -77,7 +77,7 @@ make lint test elab
 | Target | What it runs |
 | --- | --- |
 | `make lint` | the Verible format check of every RTL file, and Verilator `-Wall` and slang on the default build and each range end |
-| `make test` | the model's known-answer test, the NCO, integrator and sequencer unit tests, and the top-level suite on the default build (with coverage) and each range end, one after the other, each with `JOBS` jobs |
+| `make test` | the model's known-answer test, the NCO, integrator, sequencer and window queue unit tests, and the top-level suite on the default build (with coverage) and each range end, one after the other, each with `JOBS` jobs |
 | `make elab` | Yosys elaboration of each build, rejecting latches, loops, undriven and multiply driven nets |
 | `make coverage` | line, branch and cover-point coverage, read from the default build's run of `make test` |
 | `make formal` | SymbiYosys proofs at small sizes |
