@@ -76,7 +76,9 @@ Its guard band cases put guard at 1, 5, 6 and 7 and at every value from
 They also set the confidence levels to 0, to the guard, between the guard and
 ``guard + 6``, above each other in reverse order and at 2^21 - 1, on margins
 up to 1,572,795, the largest that z at one 18-bit limit and the centre at the
-other give without clipping.
+other give without clipping. The boundary that the model reports as setting
+the margin is checked for each state, for two boundaries at the same distance
+and for NONE.
 
 The scoreboard also checks the order of records and capture packets on the
 stream. The model gives the cycles in which the two beats of each record enter
@@ -257,7 +259,7 @@ differs from the model.
        sides, and at guard 0 some s cross 0 and change the state inside the
        band. Every other phase enables early decision on the even tones, with
        a threshold on the second-last cycle that decides about half of the
-       shots
+       shots. The first phase leaves GUARD at its reset value
    * - ``guard_top_levels``
      - The same stimulus at every guard from 2^21 - 7 to 2^21 - 1, where
        ``guard + 6`` passes 21 bits, with margins from 0 to about 30 and near
@@ -270,14 +272,32 @@ differs from the model.
        largest rotation and normals, so that the margins reach 2^19, 2^20 and
        1,548,000. ``guard + 6`` and the confidence levels are placed on each
        of them, two phases enable early decision, and guard 2^21 - 1 is
-       applied to margins near 2^20 and guard 2^21 - 7 to the largest ones
+       applied to margins near 2^20 and guard 2^21 - 7 to the largest ones.
+       It runs 200 shots per phase, because these margins are spread more
+       thinly
 
-The three guard scenarios print how many results the model places in each
-outcome (GUARD, no GUARD, codes 1 to 3 and EARLY), and each fails when an
-outcome that its phases aim at has fewer than 10 results, or when a result
-is SATURATED or OUTLIER, which the placement avoids. Each also counts the full
-results without GUARD whose state differs from the model's double-precision
-state, which must be 0.
+The three guard scenarios take the bit-true margin of every full result from
+the model, with the boundary (s01, s02 or s12) that sets it. Each phase names
+the outcomes that it aims at, from this list:
+
+* GUARD, no GUARD, each confidence code and EARLY,
+* a margin of exactly ``guard + 5``, ``guard + 6`` and ``guard + 7``,
+* each of s01, s02 and s12 setting a margin in that range,
+* a result without GUARD at a margin of ``conf_lo - 1``, ``conf_lo``,
+  ``conf_hi - 1`` and ``conf_hi``,
+* where ``guard + 6`` passes 21 bits, a margin at or above its low 21 bits,
+  which a guard compare that wraps would leave without GUARD.
+
+The placement of a tone's boundaries and margin depends on its turn in the
+phase, the phase number plus the tone. A build with fewer than eight tones
+runs each phase in as many rounds as it takes to give eight turns, so that
+every phase places the same margins and boundaries in every build. Every phase
+prints its count of each outcome that it aims at and fails when one of them has
+no result. A scenario also fails when an outcome that any of
+its phases aims at has fewer than 10 results in all, when a full result has no
+margin from the model, or when a result is SATURATED or OUTLIER, which the
+placement avoids. Each also counts the full results without GUARD whose state
+differs from the model's double-precision state, which must be 0.
 
 The release scenarios below aim at data corruption and hangs. Their expected
 values come from the model, as in every scenario, and each adds its own checks

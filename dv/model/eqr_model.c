@@ -142,6 +142,7 @@ static void capture_view(void) {
 
 void eqr_model_reset(void) {
   clear_state();
+  eqr_margin_log_clear();
   capture_view();
   capture_view();
   initialised = 1;

@@ -141,6 +141,7 @@ struct disc_out {
   int fixed_state, fixed_conf;
   unsigned fixed_flags;
   int64_t fixed_margin;
+  unsigned fixed_boundaries;
   int state;
   double margin;
 };
@@ -419,6 +420,10 @@ void eqr_correct(const struct cal_bank *bank, int raw_i, int raw_q, int *out_i, 
                  int *clipped, double *ideal_i, double *ideal_q);
 void eqr_disc_decode(const struct tone_cal *tc, struct disc_cal *dc);
 void eqr_discriminate(const struct disc_cal *dc, int64_t s_re, int64_t s_im, struct disc_out *out);
+
+/* Bit-true margins of the full results since reset, for scenarios that aim at the guard band */
+void eqr_margin_log_clear(void);
+int eqr_model_margin(int index, unsigned *shot, int *tone, int64_t *margin, unsigned *boundaries);
 int eqr_early_compare(int64_t s_re, int lo, int hi, int thr_shift);
 uint8_t eqr_crc8(unsigned byte);
 

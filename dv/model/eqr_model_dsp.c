@@ -186,6 +186,13 @@ void eqr_discriminate(const struct disc_cal *dc, int64_t s_re, int64_t s_im, str
   out->fixed_state =
       region((double)s_fixed[0], (double)s_fixed[1], (double)s_fixed[2], &region_margin);
   out->fixed_margin = (int64_t)region_margin;
+
+  /* Mark the boundaries of the state whose distance is the margin, bit 0 for s01 to bit 2 for s12 */
+  static const unsigned state_boundaries[3] = {1u | 2u, 1u | 4u, 2u | 4u};
+  out->fixed_boundaries = 0;
+  for (int m = 0; m < 3 && out->fixed_state != STATE_NONE; m++)
+    if (((state_boundaries[out->fixed_state] >> m) & 1) && llabs(s_fixed[m]) == out->fixed_margin)
+      out->fixed_boundaries |= 1u << m;
   out->fixed_flags = 0;
   if (saturated) out->fixed_flags |= FLAG_SATURATED;
   if (out->fixed_state == STATE_NONE || out->fixed_margin < dc->guard + ROUNDING_ALLOWANCE)

@@ -355,6 +355,42 @@ int eqr_shots_armed(void) {
   return count;
 }
 
+/* Margin log */
+struct margin_entry {
+  unsigned shot;
+  int tone;
+  int64_t margin;
+  unsigned boundaries;
+};
+
+static struct margin_entry *margin_log;
+static int margin_count, margin_capacity;
+
+void eqr_margin_log_clear(void) { margin_count = 0; }
+
+static void margin_log_add(unsigned shot, int tone, int64_t margin, unsigned boundaries) {
+  if (margin_count == margin_capacity) {
+    int capacity = margin_capacity ? 2 * margin_capacity : 4096;
+    struct margin_entry *grown = realloc(margin_log, (size_t)capacity * sizeof *grown);
+    if (!grown) {
+      fprintf(stderr, "model: no memory for the margin log\n");
+      exit(1);
+    }
+    margin_log = grown;
+    margin_capacity = capacity;
+  }
+  margin_log[margin_count++] = (struct margin_entry){shot, tone, margin, boundaries};
+}
+
+int eqr_model_margin(int index, unsigned *shot, int *tone, int64_t *margin, unsigned *boundaries) {
+  if (index < 0 || index >= margin_count) return 0;
+  *shot = margin_log[index].shot;
+  *tone = margin_log[index].tone;
+  *margin = margin_log[index].margin;
+  *boundaries = margin_log[index].boundaries;
+  return 1;
+}
+
 /* Masks for a result whose arithmetic the model cannot follow */
 static void blind_result(struct result *r, int early_possible) {
   r->mask0 &= ~(FIELD_STATE | FIELD_CONF | flag_field(FLAG_SATURATED | FLAG_OUTLIER | FLAG_GUARD));
@@ -371,6 +407,9 @@ static void finish_result(int index, int tone, int cycle, int early_state) {
   struct result *r = &wt->res;
   const struct tone_cal *tc = &eqr_m.active.tone[tone];
   int out_shift = eqr_out_shift();
+  int discriminated = 0;
+  int64_t margin = 0;
+  unsigned boundaries = 0;
 
   memset(r, 0, sizeof(*r));
   r->valid = 1;
@@ -404,6 +443,9 @@ static void finish_result(int index, int tone, int cycle, int early_state) {
     r->state_checked = !guarded;
     r->slot_state = out.fixed_state;
     r->slot_flags = r->flags;
+    discriminated = 1;
+    margin = out.fixed_margin;
+    boundaries = out.fixed_boundaries;
 
     /* Count the states that the rounding allowance fails to cover */
     if (!guarded && out.fixed_state != out.state) eqr_m.model_disagreements++;
@@ -427,6 +469,8 @@ static void finish_result(int index, int tone, int cycle, int early_state) {
     r->mask0 &= ~flag_field(FLAG_EARLY);
     r->slot_uncertain = 1;
   }
+
+  if (discriminated && (r->mask0 & flag_field(FLAG_GUARD))) margin_log_add(w->shot, tone, margin, boundaries);
 
   wt->done = 1;
   wt->slot_tick = eqr_m.tick + RESULT_LATENCY;

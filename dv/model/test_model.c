@@ -454,6 +454,55 @@ static void test_guard_band(void) {
   check_value(out.fixed_conf, 0, "confidence 0 with GUARD");
 }
 
+/* Boundaries whose distance is the margin, bit 0 for s01 to bit 2 for s12, with every s on its offset */
+struct boundary_case {
+  int e01, e02, e12;
+  int state;
+  unsigned boundaries;
+  const char *what;
+};
+
+static const struct boundary_case boundary_cases[] = {
+    {-5, -100, 0, 0, 1, "state 0 nearest s01"},
+    {-100, -5, 0, 0, 2, "state 0 nearest s02"},
+    {-7, -7, 0, 0, 3, "state 0 on s01 and s02 alike"},
+    {3, 0, -50, 1, 1, "state 1 nearest s01"},
+    {0, -100, -100, 1, 1, "state 1 at s01 = 0"},
+    {100, 0, -9, 1, 4, "state 1 nearest s12"},
+    {-1, 20, 4, 2, 4, "leakage nearest s12"},
+    {-1, 4, 20, 2, 2, "leakage nearest s02"},
+    {0, 8, 8, 2, 6, "leakage on s02 and s12 alike"},
+    {10, -10, 10, 3, 0, "NONE has no boundary"},
+};
+
+static void test_margin_boundaries(void) {
+  printf("discriminator: boundary that sets the margin\n");
+  int count = (int)(sizeof boundary_cases / sizeof boundary_cases[0]);
+  for (int index = 0; index < count; index++) {
+    const struct boundary_case *entry = &boundary_cases[index];
+    struct tone_cal tc;
+    memset(&tc, 0, sizeof(tc));
+    tc.rot = 16384;
+    tc.b01 = 32767;
+    tc.b02 = 32767u << 16;
+    tc.b12 = 32767u << 16;
+    tc.e01 = (uint32_t)entry->e01 & 0xFFFFF;
+    tc.e02 = (uint32_t)entry->e02 & 0xFFFFF;
+    tc.e12 = (uint32_t)entry->e12 & 0xFFFFF;
+    tc.radius2_lo = 0xFFFFFFFFu;
+    tc.radius2_hi = 0xFF;
+    struct disc_cal dc;
+    struct disc_out out;
+    eqr_disc_decode(&tc, &dc);
+    eqr_discriminate(&dc, 0, 0, &out);
+    char text[120];
+    snprintf(text, sizeof text, "%s: state", entry->what);
+    check_value(out.fixed_state, entry->state, text);
+    snprintf(text, sizeof text, "%s: boundaries", entry->what);
+    check_value(out.fixed_boundaries, entry->boundaries, text);
+  }
+}
+
 /* Guard and confidence levels at the ends of their 21-bit fields */
 #define FIELD_TOP 0x1FFFFF
 #define WIDE_MARGIN 1572795
@@ -2710,6 +2759,7 @@ int main(void) {
   test_radius_rounding();
   test_z_clip();
   test_guard_band();
+  test_margin_boundaries();
   test_guard_extremes();
   test_rounding_allowance();
   test_early();
