@@ -108,6 +108,17 @@ after a START written in W is from W + 2 to the cycle of the HALT or abort. The
 model checks every such access, also those right after a START, a HALT, an
 abort or a stop.
 
+Every access is also checked for its wait states, two on a program or table
+read that passes and none on any other access. An access that fails must
+return ``prdata`` 0 with no wait states, whatever its cause, and a write whose
+``pstrb`` is not 0xF must fail. ``bus_error_response`` places each kind of
+failing access of the interface specification (section Errors on the bus)
+directly before and after passing ones, and RAM reads with their wait states
+next to failing reads of the program and table address ranges. Each kind that
+can occur straight after a reset is also made in the first cycle after a
+reset. The scenario then reads back every register, held low word and RAM word
+that a failing write addressed.
+
 The interface specification leaves one outcome free. A window not judged
 COLLISION whose first sample is in the jump cycle or one of the two cycles
 after it either opens flagged TIMEBASE or retires as a TIMEBASE null window.
@@ -194,9 +205,9 @@ of these groups.
    * - Group
      - Scenarios
    * - Host, swap and reset
-     - ``registers``, ``access_after_reset``, ``host_edges``,
-       ``table_readback``, ``next_shot_busy``, ``swap``, ``stale_tables``,
-       ``reset_mid_traffic``
+     - ``registers``, ``access_after_reset``, ``bus_error_response``,
+       ``host_edges``, ``table_readback``, ``next_shot_busy``, ``swap``,
+       ``stale_tables``, ``reset_mid_traffic``
    * - Stream and capture
      - ``backpressure``, ``credit_stall``, ``stream_share``,
        ``capture_unaligned``, ``capture_stall``, ``capture_back_to_back``,

@@ -40,6 +40,8 @@ void eqr_model_apb(int64_t ts, int write, int addr, uint32_t wdata, uint32_t *rd
                    int *check);
 /* Bits of the last read's data that the model fixes, when it checks the read */
 uint32_t eqr_model_read_mask(void);
+/* Wait states of the last access: a program or table read that passes has them, a failing one none */
+int eqr_model_wait_states(void);
 void eqr_model_cycle(int64_t ts, int sync, int adc_valid, const int *adc_i, const int *adc_q,
                      int adc_ovr, const int *rx_valid, const int *rx_data);
 /* The sink accepted the last beat of a record in this cycle */

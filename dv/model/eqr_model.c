@@ -265,8 +265,10 @@ static int log2_window(void) {
 }
 
 static uint32_t read_mask = 0xFFFFFFFFu;
+static int wait_states;
 
 uint32_t eqr_model_read_mask(void) { return read_mask; }
+int eqr_model_wait_states(void) { return wait_states; }
 
 static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
   *rdata = 0;
@@ -282,6 +284,7 @@ static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
     }
     if (!eqr_m.prog_known[index]) *check = 0;
     *rdata = (uint32_t)(eqr_m.prog[index] >> ((addr & 4) ? 32 : 0));
+    wait_states = RAM_READ_WAIT_STATES;
     return;
   }
 
@@ -296,6 +299,7 @@ static void apb_read(unsigned addr, uint32_t *rdata, int *slverr, int *check) {
     if (eqr_m.tick - eqr_m.swap_apply_tick <= 2) *check = 0;
     if (!eqr_m.table_known[tone][bank][entry]) *check = 0;
     *rdata = (uint32_t)(eqr_m.table[tone][bank][entry] >> ((addr & 4) ? 32 : 0));
+    wait_states = RAM_READ_WAIT_STATES;
     return;
   }
 
@@ -472,6 +476,7 @@ void eqr_model_apb(int64_t ts, int write, int addr, uint32_t wdata, uint32_t *rd
   (void)ts;
   if (!initialised) eqr_model_reset();
   unsigned address = (unsigned)addr & 0xFFFF;
+  wait_states = 0;
   if (write) {
     *rdata = 0;
     apb_write(address, wdata, slverr, check);

@@ -22,6 +22,7 @@
 #define PEER_PORTS (NUM_PEERS > 0 ? NUM_PEERS : 1)
 #define LANES 4
 #define PROG_DEPTH 1024
+#define RAM_READ_WAIT_STATES 2
 #define TS_MASK ((1ull << 48) - 1)
 #define EQR_PI 3.14159265358979323846
 

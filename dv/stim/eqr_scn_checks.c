@@ -414,6 +414,230 @@ static void finish_next_shot_busy(void) {
          BUSY_SHOT);
 }
 
+/* Failing accesses between passing ones */
+#define HELD_ENTRY 9
+#define HELD_LOW 0x13579BDFu
+#define HELD_HIGH 0x2468ACE0u
+#define STRAY_WORD 0xDEADBEEFu
+#define RUN_HOLD 3000
+#define PRESET_SHOT 0x0055u
+#define PROGRAM_END 0x4000u
+#define TABLE_BELOW 0x7FFCu
+
+/* Read both halves of a program word */
+static void expect_program_word(unsigned entry, uint64_t word) {
+  expect_reg(EQR_PROG(entry), (uint32_t)word, 0xFFFFFFFFu);
+  expect_reg(EQR_PROG(entry) + 4, (uint32_t)(word >> 32), 0xFFFFFFFFu);
+}
+
+/* An address in the table range that no tone or entry maps, or the word below the tables */
+static uint32_t table_gap(void) {
+  if (EQR_MAX_WINDOW < 512) return EQR_KERNEL(EQR_NUM_TONES - 1, EQR_MAX_WINDOW) + 4;
+  if (EQR_NUM_TONES < 8) return EQR_KERNEL(EQR_NUM_TONES, 0);
+  return TABLE_BELOW;
+}
+
+static void build_bus_error_response(void) {
+  int tones = EQR_NUM_TONES;
+  struct profile shape = {tones, SHORT_LENGTH, 0, 0, 1, 0};
+  uint64_t held = (uint64_t)HELD_HIGH << 32 | HELD_LOW;
+  uint64_t table_word = 0x0123456789ABCDEFull;
+  uint32_t last_table = EQR_KERNEL(tones - 1, EQR_MAX_WINDOW - 1);
+  uint32_t build = (uint32_t)tones | (uint32_t)log2_int(EQR_MAX_WINDOW) << 4 | (uint32_t)EQR_NUM_PEERS << 8;
+  default_stim(tones, shape.length);
+
+  note("failing table read in the first cycle after reset, then a program read");
+  write_word(EQR_PROG(HELD_ENTRY), held);
+  reset(1);
+  expect_error_read(table_gap());
+  expect_program_word(HELD_ENTRY, held);
+  expect_error_write(EQR_ID, STRAY_WORD);
+  expect_reg(EQR_ID, EQR_ID_VALUE, 0xFFFFFFFFu);
+
+  /* The held low word is a register, so the reset clears it and a high word write stores zero below it */
+  note("partial program write in the first cycle after reset");
+  write_reg(EQR_PROG(HELD_ENTRY), HELD_HIGH);
+  reset(2);
+  expect_error_strobe(EQR_PROG(HELD_ENTRY), STRAY_WORD, 0x3);
+  write_reg(EQR_PROG(HELD_ENTRY) + 4, HELD_HIGH);
+  expect_program_word(HELD_ENTRY, (uint64_t)HELD_HIGH << 32);
+  write_word(EQR_PROG(HELD_ENTRY), held);
+
+  note("unmapped read and read-only write in the first cycle after reset");
+  reset(3);
+  expect_error_read(0x002Cu);
+  expect_reg(EQR_START_PC, 0, 0xFFFFFFFFu);
+  reset(1);
+  expect_error_write(EQR_STATUS, EQR_STATE_RUNNING);
+  expect_reg(EQR_STATUS, 0, 0xFFFFFFFFu);
+
+  /* START acts in the cycle after its write, so STATUS is read from W + 4 */
+  note("partial CTRL write in the first cycle after reset");
+  reset(1);
+  expect_error_strobe(EQR_CTRL, EQR_CTRL_START | EQR_CTRL_SWAP, 0x1);
+  expect_reg(EQR_ID, EQR_ID_VALUE, 0xFFFFFFFFu);
+  expect_reg(EQR_STATUS, 0, 0xFFFFFFFFu);
+  expect_reg(EQR_IRQ_STATUS, 0, 0xFFFFFFFFu);
+
+  note("unmapped addresses between program and table reads");
+  write_word(last_table, table_word);
+  uint32_t unmapped[] = {0x002Cu,
+                         0x00FCu,
+                         0x0110u,
+                         0x017Cu,
+                         EQR_ERR(EQR_NUM_ERR),
+                         0x03FCu,
+                         EQR_TONE_BASE(0) + 0x48u,
+                         EQR_TONE_BASE(tones - 1) + 0x7Cu,
+                         EQR_TONE_BASE(tones),
+                         0x1FFCu,
+                         PROGRAM_END,
+                         TABLE_BELOW,
+                         table_gap(),
+                         tones < 8 ? EQR_KERNEL(tones, 0) : PROGRAM_END + 4};
+  int count = (int)(sizeof unmapped / sizeof unmapped[0]);
+  for (int index = 0; index < count; index++) {
+    if (index % 2) expect_reg(last_table + 4, (uint32_t)(table_word >> 32), 0xFFFFFFFFu);
+    else expect_reg(EQR_PROG(HELD_ENTRY), HELD_LOW, 0xFFFFFFFFu);
+    expect_error_read(unmapped[index]);
+    expect_reg(EQR_BUILD, build, 0xFFFFFFFFu);
+    expect_error_write(unmapped[index], 0xFFFFFFFFu);
+    expect_reg(EQR_PROG(HELD_ENTRY) + 4, HELD_HIGH, 0xFFFFFFFFu);
+  }
+
+  note("read-only writes between passing accesses");
+  expect_error_write(EQR_ID, 0);
+  expect_reg(EQR_ID, EQR_ID_VALUE, 0xFFFFFFFFu);
+  expect_error_write(EQR_BUILD, 0);
+  expect_program_word(HELD_ENTRY, held);
+  expect_error_write(EQR_STATUS, EQR_STATE_RUNNING | EQR_STATUS_SWAP_PENDING);
+  write_reg(EQR_START_PC, 0x155);
+  expect_error_write(EQR_IRQ_CODE, 0xFF);
+  expect_reg(EQR_IRQ_CODE, 0, 0xFFFFFFFFu);
+  expect_reg(EQR_BUILD, build, 0xFFFFFFFFu);
+  expect_reg(EQR_STATUS, 0, 0xFFFFFFFFu);
+
+  note("partial writes change nothing");
+  static const int strobes[] = {0x0, 0x1, 0x2, 0x4, 0x8, 0x7, 0xE};
+  for (int index = 0; index < (int)(sizeof strobes / sizeof strobes[0]); index++) {
+    expect_error_strobe(EQR_START_PC, 0x2AA, strobes[index]);
+    expect_reg(EQR_START_PC, 0x155, 0xFFFFFFFFu);
+  }
+  write_reg(EQR_DC, 0x00120034u);
+  expect_error_strobe(EQR_DC, 0x0FFF0FFFu, 0xC);
+  expect_reg(EQR_DC, 0x00120034u, 0xFFFFFFFFu);
+  expect_error_strobe(EQR_NCO_FREQ(tones - 1), STRAY_WORD, 0x8);
+  expect_reg(EQR_NCO_FREQ(tones - 1), 0, 0xFFFFFFFFu);
+  expect_error_strobe(EQR_ID, 0, 0x0);
+  expect_error_strobe(0x002Cu, 0, 0x1);
+  expect_reg(EQR_ID, EQR_ID_VALUE, 0xFFFFFFFFu);
+
+  /* A failing low word write must leave the held word, which the next high word write stores */
+  note("partial RAM writes keep the held low word and the stored words");
+  write_reg(EQR_PROG(HELD_ENTRY), HELD_HIGH);
+  expect_error_strobe(EQR_PROG(HELD_ENTRY), STRAY_WORD, 0x7);
+  expect_error_strobe(last_table, STRAY_WORD, 0xB);
+  write_reg(EQR_PROG(HELD_ENTRY) + 4, HELD_LOW);
+  expect_program_word(HELD_ENTRY, (uint64_t)HELD_LOW << 32 | HELD_HIGH);
+  expect_error_strobe(EQR_PROG(HELD_ENTRY) + 4, STRAY_WORD, 0xD);
+  expect_error_strobe(last_table + 4, STRAY_WORD, 0x1);
+  expect_program_word(HELD_ENTRY, (uint64_t)HELD_LOW << 32 | HELD_HIGH);
+  expect_reg(last_table, (uint32_t)table_word, 0xFFFFFFFFu);
+  expect_reg(last_table + 4, (uint32_t)(table_word >> 32), 0xFFFFFFFFu);
+  write_word(EQR_PROG(HELD_ENTRY), held);
+
+  note("partial clears of a counter and of IRQ_STATUS");
+  uint64_t broken[] = {EQR_F_OP(15), ins_halt()};
+  load_program(broken, 2);
+  write_reg(EQR_START_PC, 0);
+  run_to_halt(1000, EQR_STATE_ABORTED);
+  expect_reg(EQR_ERR(EQR_ERR_ABORTED), 1, 0xFFFFFFFFu);
+  expect_error_strobe(EQR_ERR(EQR_ERR_ABORTED), 1, 0x1);
+  expect_reg(EQR_ERR(EQR_ERR_ABORTED), 1, 0xFFFFFFFFu);
+  expect_error_strobe(EQR_IRQ_STATUS, 0x3Fu, 0x1);
+  expect_reg(EQR_IRQ_STATUS, EQR_IRQ_ABORT | EQR_IRQ_ERROR, 0xFFFFFFFFu);
+  write_reg(EQR_ERR(EQR_ERR_ABORTED), 1);
+  write_reg(EQR_IRQ_STATUS, 0x3Fu);
+  expect_reg(EQR_ERR(EQR_ERR_ABORTED), 0, 0xFFFFFFFFu);
+  expect_reg(EQR_IRQ_STATUS, 0, 0xFFFFFFFFu);
+
+  note("program and NEXT_SHOT accesses while the program runs");
+  uint64_t waiting[] = {ins_setref(BASE_NOW, 0), ins_waituntil(RUN_HOLD), ins_halt()};
+  load_program(waiting, 3);
+  write_reg(EQR_PROG(HELD_ENTRY), HELD_HIGH);
+  write_reg(EQR_CTRL, EQR_CTRL_START);
+  idle(10);
+  expect_reg(EQR_STATUS, EQR_STATE_RUNNING, EQR_STATUS_STATE_MASK);
+  expect_error_read(EQR_PROG(1));
+  expect_reg(last_table, (uint32_t)table_word, 0xFFFFFFFFu);
+  expect_error_read(EQR_PROG(HELD_ENTRY) + 4);
+  expect_reg(EQR_ID, EQR_ID_VALUE, 0xFFFFFFFFu);
+  expect_error_write(EQR_PROG(HELD_ENTRY), STRAY_WORD);
+  write_reg(EQR_START_PC, 0);
+  expect_error_write(EQR_PROG(HELD_ENTRY) + 4, STRAY_WORD);
+  expect_reg(last_table + 4, (uint32_t)(table_word >> 32), 0xFFFFFFFFu);
+  expect_error_write(EQR_NEXT_SHOT, PRESET_SHOT);
+  expect_reg(EQR_NEXT_SHOT, 0, 0xFFFFFFFFu);
+  expect_error_strobe(EQR_NEXT_SHOT, PRESET_SHOT, 0x3);
+  expect_error_read(EQR_PROG(0));
+  write_reg(EQR_CTRL, EQR_CTRL_STOP);
+  idle(4);
+  expect_reg(EQR_STATUS, EQR_STATE_STOPPED, EQR_STATUS_STATE_MASK);
+  write_reg(EQR_PROG(HELD_ENTRY) + 4, HELD_LOW);
+  expect_program_word(HELD_ENTRY, (uint64_t)HELD_LOW << 32 | HELD_HIGH);
+  expect_reg(EQR_NEXT_SHOT, 0, 0xFFFFFFFFu);
+  write_reg(EQR_IRQ_STATUS, 0x3Fu);
+
+  note("NEXT_SHOT and shadow writes while a window is in flight and a swap is pending");
+  load_short(&shape);
+  uint32_t shadow_entry = EQR_KERNEL(0, EQR_MAX_WINDOW - 1);
+  write_word(shadow_entry, table_word);
+  single_shot(tones);
+  run_to_halt(2000, EQR_STATE_HALTED);
+  expect_reg(EQR_STATUS, EQR_STATE_HALTED | EQR_STATUS_BUSY, EQR_STATUS_STATE_MASK | EQR_STATUS_BUSY);
+  expect_error_write(EQR_NEXT_SHOT, PRESET_SHOT);
+  expect_reg(EQR_PROG(HELD_ENTRY), HELD_HIGH, 0xFFFFFFFFu);
+  expect_reg(EQR_NEXT_SHOT, 1, 0xFFFFFFFFu);
+  write_reg(EQR_CTRL, EQR_CTRL_SWAP);
+  expect_reg(EQR_STATUS, EQR_STATE_HALTED | EQR_STATUS_BUSY | EQR_STATUS_SWAP_PENDING,
+             EQR_STATUS_STATE_MASK | EQR_STATUS_BUSY | EQR_STATUS_SWAP_PENDING);
+  write_reg(EQR_PROG(HELD_ENTRY), HELD_LOW);
+  expect_error_write(shadow_entry, STRAY_WORD);
+  expect_reg(shadow_entry, (uint32_t)table_word, 0xFFFFFFFFu);
+  expect_error_write(EQR_DC, STRAY_WORD);
+  expect_reg(EQR_DC, 0, 0xFFFFFFFFu);
+  expect_error_write(EQR_NCO_PHASE(tones - 1), STRAY_WORD);
+  expect_reg(shadow_entry + 4, (uint32_t)(table_word >> 32), 0xFFFFFFFFu);
+  expect_error_write(shadow_entry + 4, STRAY_WORD);
+  expect_reg(EQR_NCO_PHASE(tones - 1), cal[tones - 1].phase, 0xFFFFFFFFu);
+  expect_reg(shadow_entry + 4, (uint32_t)(table_word >> 32), 0xFFFFFFFFu);
+  write_reg(EQR_PROG(HELD_ENTRY) + 4, HELD_HIGH);
+  expect_error_write(EQR_NEXT_SHOT, PRESET_SHOT);
+  expect_program_word(HELD_ENTRY, held);
+  expect_error_strobe(EQR_DC, STRAY_WORD, 0x6);
+  expect_reg(EQR_NEXT_SHOT, 1, 0xFFFFFFFFu);
+
+  note("window out and swap applied, the same writes pass");
+  drain(10000);
+  expect_reg(EQR_STATUS, EQR_STATE_HALTED,
+             EQR_STATUS_STATE_MASK | EQR_STATUS_BUSY | EQR_STATUS_SWAP_PENDING);
+  expect_write_ok(EQR_NEXT_SHOT, PRESET_SHOT);
+  expect_reg(EQR_NEXT_SHOT, PRESET_SHOT, 0xFFFFFFFFu);
+  expect_write_ok(EQR_DC, 0x00340012u);
+  expect_reg(EQR_DC, 0x00340012u, 0xFFFFFFFFu);
+  expect_error_strobe(EQR_NEXT_SHOT, 0, 0x3);
+  expect_reg(EQR_NEXT_SHOT, PRESET_SHOT, 0xFFFFFFFFu);
+  scenario_tones = tones;
+  expected_records = tones;
+}
+
+static void finish_bus_error_response(void) {
+  const struct seen_record *list[EQR_STIM_TONES];
+  checkf(records_of_shot(0, list, EQR_STIM_TONES) == scenario_tones, "the shot in flight keeps id 0");
+  checkf(records_of_shot(PRESET_SHOT, list, EQR_STIM_TONES) == 0, "no record takes the refused id 0x%04x",
+         PRESET_SHOT);
+}
+
 #if EQR_NUM_TONES >= 2
 /* WAIT on a tone its shot did not measure */
 #define REUSED_SHOT 0x0105u
@@ -520,6 +744,7 @@ const struct scenario eqr_check_scenarios[] = {
     {"disc_saturation", build_disc_saturation, finish_disc_saturation},
     {"capture_release", build_capture_release, finish_capture_release},
     {"next_shot_busy", build_next_shot_busy, finish_next_shot_busy},
+    {"bus_error_response", build_bus_error_response, finish_bus_error_response},
 #if EQR_NUM_TONES >= 2
     {"unmeasured_tone", build_unmeasured_tone, finish_unmeasured_tone},
 #endif

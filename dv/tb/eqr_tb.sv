@@ -101,6 +101,7 @@ module eqr_tb;
   int cycle_limit;
   bit scenario_over;
   int apb_checked;
+  int apb_failed;
   int irq_checked;
   int irq_skipped;
   int drain_quiet;
@@ -198,7 +199,9 @@ module eqr_tb;
     int unsigned expected_data;
     int unsigned read_mask;
     int expected_error;
+    int expected_waits;
     int checked;
+    expected_waits = 0;
     if (apb.write && apb.strobe != 4'hF) begin
       // The model takes no strobes, so a partial write is checked here and kept from it
       if (!apb.slverr)
@@ -209,6 +212,7 @@ module eqr_tb;
       eqr_model_apb(adc.ts, int'(apb.write), int'(apb.addr), apb.wdata, expected_data,
                     expected_error, checked);
       read_mask = eqr_model_read_mask();
+      expected_waits = eqr_model_wait_states();
       if (checked != 0) begin
         apb_checked++;
         if (int'(apb.slverr) != expected_error)
@@ -230,6 +234,36 @@ module eqr_tb;
                             read_mask
                             ));
       end
+    end
+
+    // Check response data and wait states
+    if (apb.slverr) begin
+      apb_failed++;
+      if (apb.rdata != 0)
+        eqr_tb_log::error($sformatf(
+                          "%s 0x%04h at ts %0d failed with prdata 0x%08h, expected 0",
+                          apb.write ? "write" : "read",
+                          apb.addr,
+                          adc.ts,
+                          apb.rdata
+                          ));
+      if (apb.wait_cycles != 0)
+        eqr_tb_log::error($sformatf(
+                          "%s 0x%04h at ts %0d failed after %0d wait states, expected none",
+                          apb.write ? "write" : "read",
+                          apb.addr,
+                          adc.ts,
+                          apb.wait_cycles
+                          ));
+    end else if (apb.wait_cycles != expected_waits) begin
+      eqr_tb_log::error($sformatf(
+                        "%s 0x%04h at ts %0d completed after %0d wait states, expected %0d",
+                        apb.write ? "write" : "read",
+                        apb.addr,
+                        adc.ts,
+                        apb.wait_cycles,
+                        expected_waits
+                        ));
     end
   endfunction
 
@@ -404,6 +438,7 @@ module eqr_tb;
     cycles = 0;
     scenario_over = 0;
     apb_checked = 0;
+    apb_failed = 0;
     irq_checked = 0;
     irq_skipped = 0;
     apb.accesses = 0;
@@ -454,10 +489,11 @@ module eqr_tb;
     sink.flush();
 
     eqr_tb_log::info($sformatf(
-                     "%0d cycles, %0d APB accesses (%0d checked), irq_o checked in %0d cycles and left unchecked in %0d",
+                     "%0d cycles, %0d APB accesses (%0d checked, %0d failed), irq_o checked in %0d cycles and left unchecked in %0d",
                      cycles,
                      apb.accesses,
                      apb_checked,
+                     apb_failed,
                      irq_checked,
                      irq_skipped
                      ));

@@ -83,6 +83,7 @@ package eqr_tb_pkg;
     output int check
   );
   import "DPI-C" function int unsigned eqr_model_read_mask();
+  import "DPI-C" function int eqr_model_wait_states();
   import "DPI-C" function void eqr_model_cycle(
     input longint ts,
     input int sync,
