@@ -116,8 +116,9 @@ failing access of the interface specification (section Errors on the bus)
 directly before and after passing ones, and RAM reads with their wait states
 next to failing reads of the program and table address ranges. Each kind that
 can occur straight after a reset is also made in the first cycle after a
-reset. The scenario then reads back every register, held low word and RAM word
-that a failing write addressed.
+reset. After its failing writes the scenario reads back each mapped register
+and RAM word that they addressed, and it writes a high word to show that the
+held low word did not change.
 
 The interface specification leaves one outcome free. A window not judged
 COLLISION whose first sample is in the jump cycle or one of the two cycles
@@ -592,6 +593,15 @@ kernel, so none of their records is followed. They leave ERROR disabled, so
 ``irq_o`` is still checked in every cycle. ``capture_calibrated`` runs the
 same capture cases with every kernel written and ERROR enabled, follows all
 of its records and checks ``irq_o`` in every cycle.
+
+A read whose data the model does not know (a program entry or table entry not
+written since power-up, a table read in the two cycles after a swap, or a
+counter or IRQ_STATUS that the model left open) is not compared with the
+model, ``pslverr`` included. Its wait states are still checked, and so is the
+zero data of such a read when it fails. No scenario
+makes an access with ``paddr[1:0]`` not zero, because the interface
+specification does not say whether such an address is mapped, and no read
+carries a nonzero ``pstrb``.
 
 A window whose readout trigger an abort or a host stop discards becomes null
 in the second cycle after the cycle in which the flush takes effect. Up to a
