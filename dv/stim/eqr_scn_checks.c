@@ -430,7 +430,7 @@ static void expect_program_word(unsigned entry, uint64_t word) {
   expect_reg(EQR_PROG(entry) + 4, (uint32_t)(word >> 32), 0xFFFFFFFFu);
 }
 
-/* An address in the table range that no tone or entry maps, or the word below the tables */
+/* Pick a table-range address that no tone or entry maps, or else the word below the tables */
 static uint32_t table_gap(void) {
   if (EQR_MAX_WINDOW < 512) return EQR_KERNEL(EQR_NUM_TONES - 1, EQR_MAX_WINDOW) + 4;
   if (EQR_NUM_TONES < 8) return EQR_KERNEL(EQR_NUM_TONES, 0);
