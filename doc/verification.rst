@@ -116,6 +116,18 @@ after a START written in W is from W + 2 to the cycle of the HALT or abort. The
 model checks every such access, also those right after a START, a HALT, an
 abort or a stop.
 
+Every access is also checked for its wait states, two on a program or table
+read that passes and none on any other access. An access that fails must
+return ``prdata`` 0 with no wait states, whatever its cause, and a write whose
+``pstrb`` is not 0xF must fail. ``bus_error_response`` places each kind of
+failing access of the interface specification (section Errors on the bus)
+directly before and after passing ones, and RAM reads with their wait states
+next to failing reads of the program and table address ranges. Each kind that
+can occur straight after a reset is also made in the first cycle after a
+reset. After its failing writes the scenario reads back each mapped register
+and RAM word that they addressed, and it writes a high word to show that the
+held low word did not change.
+
 The interface specification leaves one outcome free. A window not judged
 COLLISION whose first sample is in the jump cycle or one of the two cycles
 after it either opens flagged TIMEBASE or retires as a TIMEBASE null window.
@@ -202,9 +214,9 @@ of these groups.
    * - Group
      - Scenarios
    * - Host, swap and reset
-     - ``registers``, ``access_after_reset``, ``host_edges``,
-       ``table_readback``, ``next_shot_busy``, ``swap``, ``stale_tables``,
-       ``reset_mid_traffic``
+     - ``registers``, ``access_after_reset``, ``bus_error_response``,
+       ``host_edges``, ``table_readback``, ``next_shot_busy``, ``swap``,
+       ``stale_tables``, ``reset_mid_traffic``
    * - Stream and capture
      - ``backpressure``, ``credit_stall``, ``stream_share``,
        ``capture_unaligned``, ``capture_stall``, ``capture_back_to_back``,
@@ -645,6 +657,15 @@ leave ERROR disabled, so ``irq_o`` is still checked in every cycle.
 ``capture_calibrated`` runs the same capture cases with every kernel written
 and ERROR enabled, follows all of its records and checks ``irq_o`` in every
 cycle.
+
+A read whose data the model does not know (a program entry or table entry not
+written since power-up, a table read in the two cycles after a swap, or a
+counter or IRQ_STATUS that the model left open) is not compared with the
+model, ``pslverr`` included. Its wait states are still checked, and so is the
+zero data of such a read when it fails. No scenario
+makes an access with ``paddr[1:0]`` not zero, because the interface
+specification does not say whether such an address is mapped, and no read
+carries a nonzero ``pstrb``.
 
 A window whose readout trigger an abort or a host stop discards becomes null
 in the second cycle after the cycle in which the flush takes effect. Up to a
