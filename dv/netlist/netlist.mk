@@ -60,17 +60,28 @@ netlist-reset-%: netlist-present-%
 	@grep -q "^netlist: $* PASSED" $(NETLIST_BUILD)/$*_reset.log
 
 # One top-level scenario in Verilator. Every RTL module that the netlist defines
-# is dropped from the file list, and so is the unit's bound checker, which reads
-# signals that synthesis renames. The SRAM models truncate one parameter, which
+# under its plain name is dropped from the file list, and so is the unit's bound
+# checker, which reads signals that synthesis renames. Uniquified modules carry
+# escaped names (\eqr_nco$...) that clash with no RTL module, so their RTL stays
+# in. A plain name without its own file in the list fails the run, because that
+# RTL could not be dropped. The SRAM models truncate one parameter, which
 # Verilator would stop on.
 netlist-top-%: netlist-present-%
 	@test -n "$(NETLIST_SCENARIO_$*)" || { echo "netlist: no top-level scenario for $*"; exit 1; }
 	@mkdir -p $(NETLIST_BUILD)
 	@python3 dv/netlist/cell_models.py $(CELL_VERILOG)/sg13g2_stdcell.v $(CELL_VERILOG)/sg13g2_udp.v \
 	  $(NETLIST_BUILD)/sg13g2_cells.v
-	@sed -n 's/^module \([A-Za-z0-9_]*\).*/rtl\/\1.sv/p' $(call netlist_file,$*) > $(NETLIST_BUILD)/$*_replaced.txt
-	@sed -e 's/\/\/.*//' -e '/^[[:space:]]*$$/d' $(RTL_F) \
-	  | grep -v -x -F -f $(NETLIST_BUILD)/$*_replaced.txt > $(NETLIST_BUILD)/$*_top.f
+	@sed -n 's/^module \([A-Za-z_][A-Za-z0-9_$$]*\)[[:space:]]*[(;].*/rtl\/\1.sv/p' $(call netlist_file,$*) \
+	  > $(NETLIST_BUILD)/$*_replaced.txt
+	@sed -e 's/\/\/.*//' -e 's/[[:space:]]*$$//' -e '/^$$/d' $(RTL_F) > $(NETLIST_BUILD)/$*_rtl.f
+	@grep -q -x -F "rtl/$*.sv" $(NETLIST_BUILD)/$*_replaced.txt || \
+	  { echo "netlist: $(call netlist_file,$*) defines no plain module $*"; exit 1; }
+	@missing=$$(grep -v -x -F -f $(NETLIST_BUILD)/$*_rtl.f $(NETLIST_BUILD)/$*_replaced.txt || [ $$? -eq 1 ]) || exit 1; \
+	  test -z "$$missing" || \
+	  { echo "netlist: the $* netlist defines modules without a file in $(RTL_F):" $$missing; exit 1; }
+	@echo "netlist: the $* netlist replaces" $$(cat $(NETLIST_BUILD)/$*_replaced.txt) \
+	  "and keeps $$(grep -c '^module \\' $(call netlist_file,$*)) escaped modules"
+	@grep -v -x -F -f $(NETLIST_BUILD)/$*_replaced.txt $(NETLIST_BUILD)/$*_rtl.f > $(NETLIST_BUILD)/$*_top.f
 	@echo "$(call netlist_file,$*)" >> $(NETLIST_BUILD)/$*_top.f
 	@echo "$(abspath $(NETLIST_BUILD))/sg13g2_cells.v" >> $(NETLIST_BUILD)/$*_top.f
 	@for model in $(call sram_models,$(call netlist_file,$*)); do echo $$model >> $(NETLIST_BUILD)/$*_top.f; done
