@@ -1332,7 +1332,7 @@ Registers
 Registers are 32 bits at byte addresses. Every access completes with ``pready``
 high in its access phase, except reads of the program and table RAMs, which
 insert two wait states. A read that fails has no wait states. Writes must have
-``pstrb`` equal to 0xF.
+``pstrb`` equal to 0xF, and reads ignore it.
 
 Global registers
 ^^^^^^^^^^^^^^^^
@@ -1578,8 +1578,8 @@ Errors on the bus
 An access completes with ``pslverr`` high, returns zero and changes nothing
 when:
 
-* the address is not mapped, including a tone at or above NUM_TONES or a
-  table entry at or above MAX_WINDOW;
+* the address is not mapped, including an address whose two low bits are not
+  0, a tone at or above NUM_TONES and a table entry at or above MAX_WINDOW;
 * it writes a read-only register, or ``pstrb`` is not 0xF;
 * it accesses the program while the sequencer is running;
 * it writes NEXT_SHOT while the sequencer is running or the datapath is busy

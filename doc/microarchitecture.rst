@@ -1757,7 +1757,7 @@ at most 2.5 LSB, below the rounding allowance of 6, so the GUARD rule of the
 Discrimination section of the interface specification holds for every guard
 with the proposal as well. An allowance of 3 would be enough for it.
 
-In the present arithmetic the chained roundings of u, v and s move s by at
+In the present arithmetic the chained roundings of z, u, v and s move s by at
 most ``(|a| + |b|) / 2^15 * ((|rot_re| + |rot_im|) / 2^15 + 0.5) + 0.5``,
 which is up to 5.5 LSB. The allowance of 6 covers this for any calibration,
 so no minimum guard is needed, and a guard of 0 (the reset value) is safe.
