@@ -7,8 +7,9 @@ plan followed later, also by reading alone, with nothing run. Each later
 review below covered one change to the specification or the architecture.
 Every finding that held is answered in the specification or the design,
 except the findings on the discriminator arithmetic, which is a proposal and
-not implemented. Each row names the test or run that covers it, or says that
-there is none.
+not implemented, and those of the review of the null window causes and the bus
+address rules, which are still open. Each row names the test or run that
+covers it, or says that there is none.
 
 Tests named ``tb:<name>`` are scenarios of the top-level testbench, run by
 ``make tb-test``. ``integ-test``, ``nco-test``, ``seq-test``, ``window-test``
@@ -878,6 +879,128 @@ wording.
      - low
      - One sentence gives the allowance and its reason.
      - none needed
+
+Review of the null window causes and the bus address rules
+----------------------------------------------------------
+
+Three rules of the specification were stated where it had left them open. A
+window is judged COLLISION when it is armed, against the previous armed window
+that was not null at that time, and a window armed before a timebase jump whose
+first sample comes while a window from before the jump is still open retires
+as a TIMEBASE null window. An address whose two low bits are not 0 is not
+mapped, and reads ignore ``pstrb``. A reviewer read the requirements, the
+sections Readout windows, Null windows, Timebase jumps, Abort and stop,
+Registers, Errors on the bus and Read timing, and the parts of Clock and reset,
+Sequencer and Requests that meet that the cases needed. The reviewer worked a
+jump in each cycle around a window's first and last samples with windows queued
+and armed on both sides of it, a discard and a jump together, COLLISION windows
+behind other windows, unaligned accesses to each region (during a swap, while
+running and in the first cycle after reset) and reads with any ``pstrb``. The
+unaligned address rule held in each case. One high, two medium and four low
+faults were found. The specification has not been changed for them, so the Fix
+column gives the change proposed. The scenarios written for these rules
+(``tb:jump_queued_inside_open``, ``tb:jump_arm_inside_open``,
+``tb:jump_inside_open`` and ``tb:bus_error_response``) were neither read nor
+run in this review, so no row names a test.
+
+In the cases below, D is the cable delay in whole cycles, d the delay in
+samples, J the jump cycle and W0 a window from before the jump.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - W0, the last window before the jump that is not null, has run, and
+       the timestamp jumps back by 1,000,000 in cycle J while the program
+       runs. A MEASURE in J + 1 arms the first window after the jump, which
+       the discard in J + 2 makes a TIMEBASE null window. After a restart,
+       the previous armed window that is not null is W0, and Null
+       windows exempts only the first window after a jump. The next window is
+       then judged against the last sample of W0 on the old timebase and is a
+       COLLISION null window. Because a COLLISION window is null when armed,
+       the windows after it are judged against W0 as well, for about 1,000,000
+       cycles. Read as forgetting W0 for good, the same windows open. A host
+       stop that discards the first window after a jump gives the same case.
+     - high
+     - A window is never judged against a window armed before the last
+       timebase jump.
+     - none yet
+   * - W2
+     - W0 is still open in cycle J + 4. (a) A MEASURE in J with its trigger at
+       ``now + 2``, D = 0, d = 0 and offset 0 has its first sample in J + 2,
+       the discard cycle. Null windows makes it a COLLISION null window that
+       leaves in J + 3. Timebase jumps retires it in J + 2 as TIMEBASE,
+       because nothing says whether a judgment in the discard cycle counts as
+       already made, and its free outcome for a first sample within two cycles
+       of the jump names only opening and TIMEBASE. (b) The window of a
+       MEASURE in J + 2 with its trigger at ``now + 2`` is a TIMEBASE null
+       window under Timebase jumps and Requests that meet. It is still queued
+       when its first sample comes in J + 4, so Null windows also makes it a
+       COLLISION null window. The cause flag and the COLLISION count differ in
+       both, and the leave cycle in (a).
+     - medium
+     - The COLLISION judged at the first sample applies only to a window that
+       is not null in that cycle, and a discard or a retirement in that cycle
+       comes first.
+     - none yet
+   * - W3
+     - A window armed after a jump has its first sample in lane 1 of the
+       cycle in which W0 has its last sample, in lane 0. Counted in cycles,
+       the first sample comes while W0 is still open and the window is a
+       COLLISION null window. Counted in samples, it starts right after W0
+       and opens back to back, as two windows on one timebase do.
+     - low
+     - The rule counts samples in the order they are on the ADC port. The
+       following sentence names W0 instead of "that window".
+     - none yet
+   * - W4
+     - With D = 0, MEASURE A arms a 32-cycle window with its first sample in
+       cycle 1000, and MEASURE B then arms one with its first sample in cycle
+       500. B is a COLLISION null window that leaves in F + 1 as a window that
+       opens does, but a window that opens leaves then only when no window
+       armed ahead of it is still queued, and A is queued until 1001. Whether
+       B leaves in 1001 with A or in 1002 is not given. B's null result, a
+       WAIT on its shot, RTIME and a TRIG at RTIME + 3 move with it, as does a
+       MEASURE held by a full window queue.
+     - low
+     - A window whose cycle F + 1 has passed while a window armed ahead of it
+       is queued leaves in the first cycle in which it is at the head.
+     - none yet
+   * - W5
+     - A host stop takes effect in cycle J - 1 with four windows queued, so
+       they become ABORTED null windows in J + 1 and leave in J + 1 to J + 4.
+       The jump in J retires the windows queued in J + 2 as TIMEBASE, with an
+       exception for COLLISION only, and Null windows makes a window TIMEBASE
+       when a jump happens while it is queued, which held for all four in J.
+       The records can carry ABORTED for all four, TIMEBASE for the last
+       three, or TIMEBASE for all four.
+     - low
+     - A window that is already null keeps its cause at a jump, as a
+       COLLISION window does.
+     - none yet
+   * - W6
+     - A host stop discards the trigger of a window judged COLLISION at its
+       MEASURE. Abort and stop makes every window whose trigger is discarded
+       an ABORTED null window unless a jump makes it TIMEBASE, while Null
+       windows keeps its COLLISION cause.
+     - low
+     - Abort and stop names the COLLISION exception.
+     - none yet
+   * - W7
+     - A read of ID at 0x0000 has ``pstrb`` 0, as the APB protocol requires of
+       a read. Registers says that reads ignore ``pstrb``, so it returns
+       0x45515253. Errors on the bus lists "``pstrb`` is not 0xF" as a
+       condition of its own beside a write to a read-only register, so the
+       same read fails with ``pslverr`` and returns zero.
+     - medium
+     - The condition reads "it writes with ``pstrb`` other than 0xF".
+     - none yet
 
 Findings from directed tests and probes
 ---------------------------------------
