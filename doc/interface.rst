@@ -534,9 +534,10 @@ Every window takes one of the 4 entries of the window queue from the cycle
 after its MEASURE executes. A window whose first sample is on the ADC port in
 the cycle stamped F leaves the queue in cycle F + 1 when it opens, unless a
 window armed ahead of it is still queued. A window judged COLLISION at its
-MEASURE leaves in cycle F + 1 as a window that opens does, or with the
-discarded windows when an abort or stop discards its trigger, or with the
-windows that a timebase jump retires. A window never leaves before a window
+MEASURE leaves in cycle F + 1 as a window that opens does, or, when a window
+armed ahead of it is still queued in F + 1, in the first cycle in which it is
+at the head. It also leaves with the discarded windows when an abort or stop
+discards its trigger, or with the windows that a timebase jump retires. A window never leaves before a window
 armed ahead of it. Any other window that is already null when it reaches the
 head of the queue leaves in the first cycle in which it is at the head, and
 that is 3 cycles after its MEASURE at the earliest. Two windows whose first
@@ -610,24 +611,33 @@ zero IQ, state NONE, confidence 0, decision cycle 0 and its cause flag. It
 never opens on the feedline. A window becomes null when:
 
 * when it is armed, its first sample is at or before the last sample of the
-  previous armed window that was not null at that time (COLLISION);
+  newest window armed before it that is not null at that time, counting only
+  windows armed since the last timebase jump (COLLISION);
 * its readout trigger is discarded by an abort or a host stop before it leaves
   (ABORTED);
 * a timebase jump happens while it is queued (TIMEBASE).
 
-A window judged COLLISION when it is armed keeps that cause, also when its
-trigger is discarded or a jump follows.
+A null window keeps the cause it gets first. A window judged COLLISION when it
+is armed keeps that cause when its trigger is discarded or a jump follows, and
+a window that a discard has made null keeps ABORTED when a jump follows. When a
+discard and a jump would make a queued window null in the same cycle, it is a
+TIMEBASE null window.
 
-The previous window's end is forgotten at a timebase jump, so the first window
-armed after a jump is not judged against the windows before it. The end is
-forgotten in the jump cycle, so the window of a MEASURE that executes in that
-cycle counts as armed after the jump. In the cycle of the discard, the queued
-windows become null before the window of a MEASURE in that cycle is judged, so
-it does not collide with them. Only one window can be open, so a window armed after the jump whose first
-sample comes while a window from before the jump is still open is a COLLISION
-null window. It leaves the queue in cycle F + 1, as a window that opens does.
-A window armed before the jump whose first sample comes while that window is
-still open retires as a TIMEBASE null window, as every queued window does.
+The ends of the windows armed before a timebase jump are forgotten in the jump
+cycle, so no window armed from the jump cycle on is judged against them. The
+windows of the MEASUREs that execute from the jump cycle to the discard cycle
+are TIMEBASE null windows (see `Timebase jumps`_). In the cycle of the discard,
+the queued windows become null before the window of a MEASURE in that cycle is
+judged, so it does not collide with them.
+
+Only one window can be open. A window armed after the discard cycle of a jump
+whose first sample is at or before the last sample of a window from before the
+jump that is still open is a COLLISION null window. It leaves the queue in
+cycle F + 1, as a window that opens does. Samples are compared in their order
+on the ADC port, so a window whose first sample follows that last sample in the
+same ADC cycle opens right behind it. A window armed before the jump never
+meets a window from before the jump in this way, because the jump retires it
+as a TIMEBASE null window.
 
 An ADC overrange bit in a cycle with ``adc_valid_i`` low is ignored, and
 those samples count as missing.
@@ -665,8 +675,8 @@ cycle still stalls, as a MEASURE that finds all four entries taken stalls even
 when one of them leaves. The abort then discards it, so it never executes. It
 takes no shot id, arms nothing and makes no record.
 
-A window not judged COLLISION whose first sample is in the jump cycle or one of
-the two cycles after it either opens, flagged TIMEBASE, or retires as a
+A window armed before the jump and not judged COLLISION whose first sample is
+in the jump cycle or one of the two cycles after it either opens, flagged TIMEBASE, or retires as a
 TIMEBASE null window. Which one is free, and its COLLISION, OUTLIER, GUARD,
 OVERRANGE and GAP counts follow the outcome.
 
@@ -1079,8 +1089,9 @@ Abort and stop
 An abort stops the program, records the cause and the program counter, raises
 the ABORT interrupt status bit and discards every queued trigger. A trigger
 already in the output register still leaves. Every armed window whose readout
-trigger is discarded becomes an ABORTED null window, unless a timebase jump
-makes it a TIMEBASE null window (see `Timebase jumps`_). A host stop
+trigger is discarded becomes an ABORTED null window, unless it was judged
+COLLISION at its MEASURE or a timebase jump makes it a TIMEBASE null window
+(see `Null windows`_). A host stop
 (CTRL.STOP) does the same without a cause and raises STOPPED. It takes effect
 in the first cycle after the cycle in which the write of CTRL.STOP completes.
 
@@ -1580,7 +1591,7 @@ when:
 
 * the address is not mapped, including an address whose two low bits are not
   0, a tone at or above NUM_TONES and a table entry at or above MAX_WINDOW;
-* it writes a read-only register, or ``pstrb`` is not 0xF;
+* it writes a read-only register, or it writes with ``pstrb`` other than 0xF;
 * it accesses the program while the sequencer is running;
 * it writes NEXT_SHOT while the sequencer is running or the datapath is busy
   (STATUS.busy), because shots still in flight would share ids with new ones;
