@@ -7,8 +7,7 @@ plan followed later, also by reading alone, with nothing run. Each later
 review below covered one change to the specification or the architecture.
 Every finding that held is answered in the specification or the design,
 except the findings on the discriminator arithmetic, which is a proposal and
-not implemented, and those of the review of the null window causes and the bus
-address rules, which are still open. Each row names the test or run that
+not implemented. Each row names the test or run that
 covers it, or says that there is none.
 
 Tests named ``tb:<name>`` are scenarios of the top-level testbench, run by
@@ -897,11 +896,10 @@ and armed on both sides of it, a discard and a jump together, COLLISION windows
 behind other windows, unaligned accesses to each region (during a swap, while
 running and in the first cycle after reset) and reads with any ``pstrb``. The
 unaligned address rule held in each case. One high, two medium and four low
-faults were found. The specification has not been changed for them, so the Fix
-column gives the change proposed. The scenarios written for these rules
-(``tb:jump_queued_inside_open``, ``tb:jump_arm_inside_open``,
-``tb:jump_inside_open`` and ``tb:bus_error_response``) were neither read nor
-run in this review, so no row names a test.
+faults were found, and the specification was changed as the Fix column gives.
+The scenarios that existed for these rules (``tb:jump_queued_inside_open``,
+``tb:jump_arm_inside_open``, ``tb:jump_inside_open`` and
+``tb:bus_error_response``) were neither read nor run in this review.
 
 In the cases below, D is the cable delay in whole cycles, d the delay in
 samples, J the jump cycle and W0 a window from before the jump.
