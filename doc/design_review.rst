@@ -943,9 +943,9 @@ samples, J the jump cycle and W0 a window from before the jump.
        COLLISION null window. The cause flag and the COLLISION count differ in
        both, and the leave cycle in (a).
      - medium
-     - The COLLISION judged at the first sample applies only to a window that
-       is not null in that cycle, and a discard or a retirement in that cycle
-       comes first.
+     - The windows of MEASUREs from the jump cycle to the discard cycle are
+       TIMEBASE null windows, and the COLLISION judged at the first sample
+       applies only to a window armed after the discard cycle.
      - none yet
    * - W3
      - A window armed after a jump has its first sample in lane 1 of the
@@ -979,8 +979,8 @@ samples, J the jump cycle and W0 a window from before the jump.
        The records can carry ABORTED for all four, TIMEBASE for the last
        three, or TIMEBASE for all four.
      - low
-     - A window that is already null keeps its cause at a jump, as a
-       COLLISION window does.
+     - A null window keeps the cause it gets first, and a discard and a jump
+       that would make a window null in the same cycle make it TIMEBASE.
      - none yet
    * - W6
      - A host stop discards the trigger of a window judged COLLISION at its
