@@ -143,6 +143,7 @@ module eqr_host_netlist_tb;
   int                             failures;
   int                             checks;
   bit                             watching;
+  bit                             counting_pulses;
   int                             watched_cycles;
 
   // Pulses and requests seen at the outputs
@@ -340,12 +341,12 @@ module eqr_host_netlist_tb;
     next_shot_in = '0;
   endtask
 
-  // Count output pulses and requests once in each cycle
+  // Count output pulses and requests once in each cycle. Sequencer and swap pulses are counted
+  // in reset as well as after it, from the first assertion of reset on, because every output is
+  // unknown before that.
   always @(negedge clk) begin
     #SETTLE;
-    if (watching) begin
-      check_known($sformatf("in cycle %0d after reset", watched_cycles));
-      watched_cycles++;
+    if (counting_pulses) begin
       if (seq_start === 1'b1) begin
         start_count++;
         start_pc_seen = seq_start_pc;
@@ -353,6 +354,10 @@ module eqr_host_netlist_tb;
       if (seq_stop === 1'b1) stop_count++;
       if (integ_swap === 1'b1) swap_count++;
       if (next_shot_valid === 1'b1) next_shot_count++;
+    end
+    if (watching) begin
+      check_known($sformatf("in cycle %0d after reset", watched_cycles));
+      watched_cycles++;
       if (prog_req.valid === 1'b1 && prog_req.write === 1'b1) prog_write_count++;
       if (table_req.valid === 1'b1 && table_req.write === 1'b1) table_write_count++;
       if (cfg_previous_valid && {front, nco, integ, disc} !==
@@ -664,6 +669,7 @@ module eqr_host_netlist_tb;
     unknown_inputs();
     @(negedge clk);
     rst_n = 1'b0;
+    counting_pulses = 1'b1;
     repeat (RESET_CYCLES) begin
       @(negedge clk);
       #SETTLE;
@@ -700,6 +706,7 @@ module eqr_host_netlist_tb;
     failures = 0;
     checks = 0;
     watching = 1'b0;
+    counting_pulses = 1'b0;
     start_count = 0;
     stop_count = 0;
     swap_count = 0;
@@ -1103,7 +1110,7 @@ module eqr_host_netlist_tb;
     read_expect(tone_address(TONE_LAST, NCO_FREQ), '0);
     read_expect(error_address(ERR_CRC), '0);
     check(start_count == 1 && stop_count == 1 && swap_count == 1 && next_shot_count == 1,
-          "a sequencer or swap pulse left during the second reset");
+          "a sequencer or swap pulse left after its request or in the second reset");
 
     if (failures == 0) begin
       $display("netlist: eqr_host PASSED, %0d checks", checks);
