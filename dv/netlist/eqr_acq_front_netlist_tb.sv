@@ -56,24 +56,26 @@ module eqr_acq_front_netlist_tb;
 
   int                                     failures;
   int                                     checks;
+  int                                     stimulus_failures;
+  int                                     stimulus_checks;
   int unsigned                            random_state;
 
   // Port cycles as driven
-  logic        [     TS_W-1:0]            ts_history      [RUN_CYCLES];
-  logic                                   valid_history   [RUN_CYCLES];
-  logic        [    LANES-1:0][ADC_W-1:0] i_history       [RUN_CYCLES];
-  logic        [    LANES-1:0][ADC_W-1:0] q_history       [RUN_CYCLES];
-  logic        [    LANES-1:0]            ovr_history     [RUN_CYCLES];
+  logic        [     TS_W-1:0]            ts_history        [RUN_CYCLES];
+  logic                                   valid_history     [RUN_CYCLES];
+  logic        [    LANES-1:0][ADC_W-1:0] i_history         [RUN_CYCLES];
+  logic        [    LANES-1:0][ADC_W-1:0] q_history         [RUN_CYCLES];
+  logic        [    LANES-1:0]            ovr_history       [RUN_CYCLES];
 
   // Windows of the directed test
-  longint                                 window_time     [   WINDOWS];
-  int                                     window_offset   [   WINDOWS];
-  int                                     window_length   [   WINDOWS];
-  win_tag_t                               window_tag      [   WINDOWS];
-  int                                     window_arm      [   WINDOWS];
-  fate_e                                  window_fate     [   WINDOWS];
-  longint                                 window_first    [   WINDOWS];
-  int                                     window_seen     [   WINDOWS];
+  longint                                 window_time       [   WINDOWS];
+  int                                     window_offset     [   WINDOWS];
+  int                                     window_length     [   WINDOWS];
+  win_tag_t                               window_tag        [   WINDOWS];
+  int                                     window_arm        [   WINDOWS];
+  fate_e                                  window_fate       [   WINDOWS];
+  longint                                 window_first      [   WINDOWS];
+  int                                     window_seen       [   WINDOWS];
   int                                     collision_count;
   int                                     clipped_count;
 
@@ -114,6 +116,15 @@ module eqr_acq_front_netlist_tb;
     if (!condition) begin
       failures++;
       $display("netlist: eqr_acq_front FAIL at %0t: %s", $time, what);
+    end
+  endtask
+
+  // Count a check of the stimulus apart from the design checks
+  task automatic check_stimulus(input bit condition, input string what);
+    stimulus_checks++;
+    if (!condition) begin
+      stimulus_failures++;
+      $display("netlist: eqr_acq_front STIMULUS FAIL at %0t: %s", $time, what);
     end
   endtask
 
@@ -657,6 +668,8 @@ module eqr_acq_front_netlist_tb;
   initial begin
     failures = 0;
     checks = 0;
+    stimulus_failures = 0;
+    stimulus_checks = 0;
     collision_count = 0;
     clipped_count = 0;
     random_state = 32'h2545_F491;
@@ -727,12 +740,15 @@ module eqr_acq_front_netlist_tb;
             "null window of shot %h seen %0d times", shot_of(index), window_seen[index]));
     end
     check(collision_count == 1, $sformatf("%0d collisions counted, expected 1", collision_count));
-    check(clipped_count > 0, "no window sample clipped in the correction");
+    check_stimulus(clipped_count > 0, "no window sample clipped in the correction");
 
-    if (failures == 0) begin
-      $display("netlist: eqr_acq_front PASSED, %0d checks", checks);
+    if (failures == 0 && stimulus_failures == 0) begin
+      $display("netlist: eqr_acq_front PASSED, %0d design checks, %0d stimulus checks", checks,
+               stimulus_checks);
     end else begin
-      $display("netlist: eqr_acq_front FAILED, %0d of %0d checks", failures, checks);
+      $display(
+          "netlist: eqr_acq_front FAILED, %0d of %0d design checks, %0d of %0d stimulus checks",
+          failures, checks, stimulus_failures, stimulus_checks);
     end
     $finish;
   end

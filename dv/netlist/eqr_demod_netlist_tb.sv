@@ -31,6 +31,8 @@ module eqr_demod_netlist_tb;
 
   int                                    failures;
   int                                    checks;
+  int                                    stimulus_failures;
+  int                                    stimulus_checks;
   int unsigned                           random_state;
 
   // Quarter-wave table and slopes of the NCO section
@@ -85,6 +87,15 @@ module eqr_demod_netlist_tb;
     end
   endtask
 
+  // Count a check of the stimulus apart from the design checks
+  task automatic check_stimulus(input bit condition, input string what);
+    stimulus_checks++;
+    if (!condition) begin
+      stimulus_failures++;
+      $display("netlist: eqr_demod STIMULUS FAIL at %0t: %s", $time, what);
+    end
+  endtask
+
   function automatic int unsigned next_random();
     random_state ^= random_state << 13;
     random_state ^= random_state >> 17;
@@ -115,11 +126,11 @@ module eqr_demod_netlist_tb;
       sine_table[address] = longint'($rtoi(2.0 ** 21 * scale * $sin(theta) + 0.5));
       slope_table[address] = longint'($rtoi(2.0 ** 12 * scale * $sin(theta) * pi / 4.0 + 0.5));
     end
-    check(sine_table[255] < (64'sd1 <<< 21) && slope_table[255] == 3217, $sformatf(
-          "NCO table ends at T %0d G %0d, expected below 2^21 and 3217",
-          sine_table[255],
-          slope_table[255]
-          ));
+    check_stimulus(sine_table[255] < (64'sd1 <<< 21) && slope_table[255] == 3217, $sformatf(
+                   "NCO table ends at T %0d G %0d, expected below 2^21 and 3217",
+                   sine_table[255],
+                   slope_table[255]
+                   ));
   endtask
 
   // Sine and cosine of sample n of a tone
@@ -377,6 +388,8 @@ module eqr_demod_netlist_tb;
   initial begin
     failures = 0;
     checks = 0;
+    stimulus_failures = 0;
+    stimulus_checks = 0;
     random_state = 32'h0DE3_0D11;
     window_cycles_seen = 0;
     largest_component = 0;
@@ -449,10 +462,12 @@ module eqr_demod_netlist_tb;
     $display("netlist: eqr_demod %0d window cycles, largest component %0d", window_cycles_seen,
              largest_component);
 
-    if (failures == 0) begin
-      $display("netlist: eqr_demod PASSED, %0d checks", checks);
+    if (failures == 0 && stimulus_failures == 0) begin
+      $display("netlist: eqr_demod PASSED, %0d design checks, %0d stimulus checks", checks,
+               stimulus_checks);
     end else begin
-      $display("netlist: eqr_demod FAILED, %0d of %0d checks", failures, checks);
+      $display("netlist: eqr_demod FAILED, %0d of %0d design checks, %0d of %0d stimulus checks",
+               failures, checks, stimulus_failures, stimulus_checks);
     end
     $finish;
   end

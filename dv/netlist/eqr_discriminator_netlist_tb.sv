@@ -25,20 +25,22 @@ module eqr_discriminator_netlist_tb;
 
   int                          failures;
   int                          checks;
+  int                          stimulus_failures;
+  int                          stimulus_checks;
   int unsigned                 random_state;
 
   // Inputs and expected outputs of one run, by cycle
-  integ_res_t                  plan_sum        [RUN_CYCLES] [NUM_TONES];
-  bit                          expect_valid    [RUN_CYCLES] [NUM_TONES];
-  result_t                     expect_result   [RUN_CYCLES] [NUM_TONES];
+  integ_res_t                  plan_sum          [RUN_CYCLES] [NUM_TONES];
+  bit                          expect_valid      [RUN_CYCLES] [NUM_TONES];
+  result_t                     expect_result     [RUN_CYCLES] [NUM_TONES];
 
   // Outcomes seen over the whole test
-  int                          state_count     [         4];
+  int                          state_count       [         4];
   int                          guard_count;
   int                          outlier_count;
   int                          saturated_count;
   int                          early_count;
-  int                          confidence_count[         4];
+  int                          confidence_count  [         4];
   int                          band_count;
 
   // Margin of the last result that the model discriminated
@@ -64,6 +66,15 @@ module eqr_discriminator_netlist_tb;
     if (!condition) begin
       failures++;
       $display("netlist: eqr_discriminator FAIL at %0t: %s", $time, what);
+    end
+  endtask
+
+  // Count a check of the stimulus apart from the design checks
+  task automatic check_stimulus(input bit condition, input string what);
+    stimulus_checks++;
+    if (!condition) begin
+      stimulus_failures++;
+      $display("netlist: eqr_discriminator STIMULUS FAIL at %0t: %s", $time, what);
     end
   endtask
 
@@ -432,6 +443,8 @@ module eqr_discriminator_netlist_tb;
   initial begin
     failures = 0;
     checks = 0;
+    stimulus_failures = 0;
+    stimulus_checks = 0;
     random_state = 32'h7A5C_0913;
     guard_count = 0;
     outlier_count = 0;
@@ -475,19 +488,23 @@ module eqr_discriminator_netlist_tb;
         state_count[0], state_count[1], state_count[2], state_count[3], guard_count, outlier_count,
         saturated_count, early_count);
     for (int index = 0; index < 4; index++) begin
-      check(state_count[index] > 0, $sformatf("no result in state %0d", index));
-      check(confidence_count[index] > 0, $sformatf("no result with confidence %0d", index));
+      check_stimulus(state_count[index] > 0, $sformatf("no result in state %0d", index));
+      check_stimulus(confidence_count[index] > 0, $sformatf("no result with confidence %0d", index
+                     ));
     end
-    check(guard_count > 0 && outlier_count > 0 && saturated_count > 0 && early_count > 0,
-          "a flag never came up");
-    check(band_count > 0, "no margin within the rounding allowance above the guard");
+    check_stimulus(guard_count > 0 && outlier_count > 0 && saturated_count > 0 && early_count > 0,
+                   "a flag never came up");
+    check_stimulus(band_count > 0, "no margin within the rounding allowance above the guard");
     $display("netlist: eqr_discriminator %0d margins within the rounding allowance above the guard",
              band_count);
 
-    if (failures == 0) begin
-      $display("netlist: eqr_discriminator PASSED, %0d checks", checks);
+    if (failures == 0 && stimulus_failures == 0) begin
+      $display("netlist: eqr_discriminator PASSED, %0d design checks, %0d stimulus checks", checks,
+               stimulus_checks);
     end else begin
-      $display("netlist: eqr_discriminator FAILED, %0d of %0d checks", failures, checks);
+      $display(
+          "netlist: eqr_discriminator FAILED, %0d of %0d design checks, %0d of %0d stimulus checks",
+          failures, checks, stimulus_failures, stimulus_checks);
     end
     $finish;
   end

@@ -11,6 +11,7 @@ module eqr_integrator_netlist_tb;
   localparam int WINDOWS = 8;
   localparam int IDLE_CYCLES = 8;
   localparam longint D_LIMIT = 370729;
+  localparam longint ACC_MAX = (64'sd1 <<< (ACC_W - 1)) - 1;
   localparam logic [MAX_TONES-1:0] TONE_MASK = MAX_TONES'((1 << NUM_TONES) - 1);
 
   // Kernel tables
@@ -35,6 +36,8 @@ module eqr_integrator_netlist_tb;
 
   int                          failures;
   int                          checks;
+  int                          stimulus_failures;
+  int                          stimulus_checks;
   int unsigned                 random_state;
 
   // Tables as the host wrote them
@@ -66,6 +69,7 @@ module eqr_integrator_netlist_tb;
   int                          early_zero_count;
   int                          first_eligible_count;
   int                          read_count;
+  longint                      largest_sum;
 
   eqr_integrator u_integrator (
       .clk                     (clk),
@@ -91,6 +95,15 @@ module eqr_integrator_netlist_tb;
     if (!condition) begin
       failures++;
       $display("netlist: eqr_integrator FAIL at %0t: %s", $time, what);
+    end
+  endtask
+
+  // Count a check of the stimulus apart from the design checks
+  task automatic check_stimulus(input bit condition, input string what);
+    stimulus_checks++;
+    if (!condition) begin
+      stimulus_failures++;
+      $display("netlist: eqr_integrator STIMULUS FAIL at %0t: %s", $time, what);
     end
   endtask
 
@@ -260,6 +273,9 @@ module eqr_integrator_netlist_tb;
 
   // Expected result of every window and tone, from the active table and calibration
   task automatic predict();
+    int outside;
+    outside = 0;
+    largest_sum = 0;
     for (int window = 0; window < window_count; window++) begin
       for (int tone = 0; tone < NUM_TONES; tone++) begin
         longint     sum_re;
@@ -301,6 +317,16 @@ module eqr_integrator_netlist_tb;
           sum_re += weight_re * data_re - weight_im * data_im;
           sum_im += weight_re * data_im + weight_im * data_re;
           flags |= plan_flags[cycle];
+
+          // Check that the full sum fits ACC_W before it is trimmed, because a trimmed sum would
+          // still match an accumulator that wrapped
+          if (sum_re > ACC_MAX || sum_re < -ACC_MAX - 1) outside++;
+          if (sum_im > ACC_MAX || sum_im < -ACC_MAX - 1) outside++;
+          if (sum_re > largest_sum || -sum_re > largest_sum)
+            largest_sum = (sum_re < 0) ? -sum_re : sum_re;
+          if (sum_im > largest_sum || -sum_im > largest_sum)
+            largest_sum = (sum_im < 0) ? -sum_im : sum_im;
+
           sum_bits = ACC_W'(sum_re);
           decided = 1'b0;
           state = 1'b0;
@@ -335,6 +361,8 @@ module eqr_integrator_netlist_tb;
         end
       end
     end
+    check(outside == 0, $sformatf(
+          "%0d running sums outside %0d bits, largest magnitude %0d", outside, ACC_W, largest_sum));
   endtask
 
   // Compare one cycle's outputs
@@ -491,6 +519,8 @@ module eqr_integrator_netlist_tb;
 
     failures = 0;
     checks = 0;
+    stimulus_failures = 0;
+    stimulus_checks = 0;
     random_state = 32'h1F2E_3D4C;
     full_count = 0;
     early_one_count = 0;
@@ -630,23 +660,28 @@ module eqr_integrator_netlist_tb;
       for (int tone = 0; tone < NUM_TONES; tone++) plan_data[4+index][tone] = extreme;
     end
     run_plan(MAX_WINDOW + 16);
+    $display("netlist: eqr_integrator largest full-scale sum %0d, accumulator limit %0d",
+             largest_sum, ACC_MAX);
 
     // Every kind of result came up
-    check(full_count > 0 && early_one_count > 0 && early_zero_count > 0, $sformatf(
-          "%0d full, %0d early state 1 and %0d early state 0 results",
-          full_count,
-          early_one_count,
-          early_zero_count
-          ));
-    check(first_eligible_count > 0, "no decision on the first eligible cycle");
-    check(read_count >= 16, $sformatf("%0d table reads checked", read_count));
+    check_stimulus(full_count > 0 && early_one_count > 0 && early_zero_count > 0, $sformatf(
+                   "%0d full, %0d early state 1 and %0d early state 0 results",
+                   full_count,
+                   early_one_count,
+                   early_zero_count
+                   ));
+    check_stimulus(first_eligible_count > 0, "no decision on the first eligible cycle");
+    check_stimulus(read_count >= 16, $sformatf("%0d table reads checked", read_count));
     $display("netlist: eqr_integrator %0d full, %0d early state 1, %0d early state 0 results",
              full_count, early_one_count, early_zero_count);
 
-    if (failures == 0) begin
-      $display("netlist: eqr_integrator PASSED, %0d checks", checks);
+    if (failures == 0 && stimulus_failures == 0) begin
+      $display("netlist: eqr_integrator PASSED, %0d design checks, %0d stimulus checks", checks,
+               stimulus_checks);
     end else begin
-      $display("netlist: eqr_integrator FAILED, %0d of %0d checks", failures, checks);
+      $display(
+          "netlist: eqr_integrator FAILED, %0d of %0d design checks, %0d of %0d stimulus checks",
+          failures, checks, stimulus_failures, stimulus_checks);
     end
     $finish;
   end

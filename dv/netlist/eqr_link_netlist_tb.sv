@@ -32,6 +32,8 @@ module eqr_link_netlist_tb;
 
   int                                        failures;
   int                                        checks;
+  int                                        stimulus_failures;
+  int                                        stimulus_checks;
   int                                        crc_count;
   int                                        lost_count;
   int                                        overflow_count;
@@ -40,7 +42,7 @@ module eqr_link_netlist_tb;
   logic        [      TS_W-1:0]              ts_load_value;
 
   // Expected transmit frames
-  logic        [   FRAME_W-1:0]              tx_expected    [TX_FRAMES];
+  logic        [   FRAME_W-1:0]              tx_expected       [TX_FRAMES];
   int                                        tx_sent;
   int                                        tx_seen;
 
@@ -98,6 +100,15 @@ module eqr_link_netlist_tb;
     if (!condition) begin
       failures++;
       $display("netlist: eqr_link FAIL at %0t: %s", $time, what);
+    end
+  endtask
+
+  // Count a check of the stimulus apart from the design checks
+  task automatic check_stimulus(input bit condition, input string what);
+    stimulus_checks++;
+    if (!condition) begin
+      stimulus_failures++;
+      $display("netlist: eqr_link STIMULUS FAIL at %0t: %s", $time, what);
     end
   endtask
 
@@ -212,6 +223,8 @@ module eqr_link_netlist_tb;
 
     failures = 0;
     checks = 0;
+    stimulus_failures = 0;
+    stimulus_checks = 0;
     crc_count = 0;
     lost_count = 0;
     overflow_count = 0;
@@ -393,7 +406,7 @@ module eqr_link_netlist_tb;
     timebase_jump = 1'b0;
     rx_valid = '0;
     rx_data = 'x;
-    check(floored > 0, "no frame of the jump test arrived below its port's delay");
+    check_stimulus(floored > 0, "no frame of the jump test arrived below its port's delay");
 
     // Only the two frames after the ignored cycles are queued, neither marked
     repeat (2) @(negedge clk);
@@ -411,10 +424,12 @@ module eqr_link_netlist_tb;
     check(overflow_count == 1, $sformatf("%0d queue overflows counted", overflow_count));
     counting = 0;
 
-    if (failures == 0) begin
-      $display("netlist: eqr_link PASSED, %0d checks", checks);
+    if (failures == 0 && stimulus_failures == 0) begin
+      $display("netlist: eqr_link PASSED, %0d design checks, %0d stimulus checks", checks,
+               stimulus_checks);
     end else begin
-      $display("netlist: eqr_link FAILED, %0d of %0d checks", failures, checks);
+      $display("netlist: eqr_link FAILED, %0d of %0d design checks, %0d of %0d stimulus checks",
+               failures, checks, stimulus_failures, stimulus_checks);
     end
     $finish;
   end
