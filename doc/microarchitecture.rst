@@ -1482,7 +1482,12 @@ For each unit, an Icarus testbench in ``dv/netlist`` loads the netlist with the
 SG13G2 cell and SRAM models and ``-gno-specify``, so every register starts at
 X. It holds reset for four cycles with the valid inputs low and every payload
 input unknown, and checks that every control output (valid, done, tlast and the
-error increments) is 0 or 1 in reset and in each cycle after it. The link
+error increments) is 0 or 1 in reset and in each cycle after it. A few checks
+test only the testbench's stimulus or model, for example that some sample
+clipped or that the NCO table ends at its stated value. They fail the run when
+the stimulus misses its aim, but they cannot find a fault in the design, so
+each testbench counts them apart and ends with its number of design checks
+and of stimulus checks. The link
 testbench then sends and receives frames whose CRCs it computes from the frame
 format in the Result link section of the interface specification, and checks
 sequence numbers, marks, arrival times and error counts. Each port has its own
@@ -1503,7 +1508,9 @@ abort. Trigger cycles, sends, window descriptors and status come from the
 timing and branch rules of the interface specification. The host testbench
 holds every input at X through reset, checks the control outputs (the APB
 handshake, the interrupt, the one-cycle commands to other units and the RAM
-write enables) in every cycle after it, and makes register accesses whose
+write enables) in every cycle after it. It counts the start, stop, swap and
+next-shot pulses in every cycle from the first assertion of reset on, so a
+pulse in either reset fails the test. It also makes register accesses whose
 expected values come from the register map, including byte strobes, PSLVERR,
 PEER_DELAY writes that leave the fields of enabled ports alone, shadow writes
 with a swap and counter saturation.
@@ -1541,7 +1548,9 @@ decision sections of the interface specification. The runs cover full
 windows back to back, early decisions at shifts 23 and 63, a minimum length
 of 0 and one past the window, sums exactly equal to either threshold, a swap
 with no table written, which must keep the active kernels, and full-scale
-weights and data over a window of MAX_WINDOW cycles.
+weights and data over a window of MAX_WINDOW cycles. Every running sum of the
+testbench must fit ACC_W bits before it is trimmed to an expected value,
+because a trimmed sum would still match an accumulator that wrapped.
 
 The discriminator testbench runs six calibrations with 400 results each, in
 bursts and back to back. The first has three boundaries 120 degrees apart and
@@ -1607,9 +1616,21 @@ EQR_TOP=<unit>``, the front and the demodulator at one tone. That front
 synthesis gave 77,772 cells, setup +1.159 ns slow and +1.934 ns fast, and
 hold -0.086 ns fast on 511 stage-4 lane outputs before any hold repair.
 
-On the RTL, ``make netlist-rtl-<unit>`` passes the demodulator's testbench
-(18,651 checks), the integrator's (25,801 checks) and the discriminator's
-(88,138 checks).
+The counts in the table were taken before the stimulus checks were counted
+apart, and they include them. The link, front and demodulator testbenches
+have one stimulus check each, the integrator's has three and the
+discriminator's ten. The integrator's count also predates the check that the
+sums fit ACC_W.
+
+With the present testbenches, ``make netlist-reset-<unit>`` passes the
+demodulator's netlist (18,650 design checks and one stimulus check) and the
+front's (8,370 and one), each the synthesis of a layout run of the present
+RTL (``make pnr PNR_UNITS=<unit>``), and the host's netlist from ``make
+synth`` (12,471 checks). On the RTL,
+``make netlist-rtl-<unit>`` passes the testbenches of the demodulator (18,650
+design checks and one stimulus check), the front (8,370 and one), the
+integrator (25,806 and three), the discriminator (88,128 and ten), the link
+(492 and one) and the host (12,471 checks).
 
 Proposed format changes
 -----------------------
