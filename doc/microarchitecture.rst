@@ -1322,6 +1322,21 @@ other builds and ran with four cores, two runs at a time.
      - RTL
      - Wall time
      - Outcome
+   * - ``eqr_stream``, default build
+     - present RTL, 20 um core margin, half of each layer held back
+     - over 32 min, cut off
+     - 36,561 cells. Global routing ended after 6 minutes with 2,566
+       overflowing edges (Metal2 729, Metal3 236, Metal4 1,115, Metal5 486),
+       and the repair after it took 240 s. The run was in the incremental
+       global routing after the repair, which had not ended in 50 minutes in
+       the sequencer's layout, when the machine was shut down. Its reports
+       were lost with it.
+   * - ``eqr_demod``, one tone
+     - present RTL
+     - over 32 min, cut off
+     - Global placement took 387 s and global routing 469 s. The first
+       detailed routing pass was at 30% with 9,368 violations when the
+       machine was shut down, and its reports were lost with it.
    * - ``eqr_host``, default build
      - present RTL, half of each layer held back in global routing
      - 1 h 13 min, completed
