@@ -36,7 +36,11 @@ Tests
      - Sequencer against the test's own program encoder and reference timing:
        WAIT and BRANCH timing for every completion delay, RTIME, the timeout
        path, result slots, policies and repeat limits at every completion
-       delay on a tone and on a peer, the trigger queue and aborts
+       delay on a tone and on a peer, the trigger queue and aborts. The repeat
+       cases also run limits 0 and 15 and a counter that a BRANCH of limit 5
+       leaves above the limit of a later BRANCH (2 or 0), at completion delays
+       0 to 5 on a tone and on a peer, with and without the timeout in the
+       cycle of the result
    * - ``make window-test``
      - Window queue alone, driven cycle by cycle against cycles worked out
        from the interface specification: windows discarded by a flush in each

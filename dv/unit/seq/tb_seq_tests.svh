@@ -912,6 +912,280 @@ task automatic test_joined_policies();
   end
 endtask
 
+// Joined BRANCHes laid out as sites that can share one repeat counter
+typedef struct {
+  int limit;
+  int counter;
+  int policy;
+  int next_clean;
+  int next_default;
+  int next_repeat;
+} policy_site_t;
+
+localparam int WALK_END = -1;
+localparam int SITE_SPAN = 16;
+localparam int MAX_SITES = 15;
+localparam int END_ADDRESS = 1000;
+localparam int TIMEOUT_ADDRESS = 1010;
+localparam int POLICY_REPEAT_DEFAULT = 2;
+localparam int POLICY_REPEAT_ABORT = 3;
+
+function automatic policy_site_t make_site(int limit, int counter, int policy, int next_clean,
+                                           int next_default, int next_repeat);
+  policy_site_t site;
+  site.limit = limit;
+  site.counter = counter;
+  site.policy = policy;
+  site.next_clean = next_clean;
+  site.next_default = next_default;
+  site.next_repeat = next_repeat;
+  return site;
+endfunction
+
+function automatic int site_address(int site);
+  return (site == WALK_END) ? END_ADDRESS : SITE_SPAN * site;
+endfunction
+
+function automatic int next_site(policy_site_t site, outcome_e outcome);
+  case (outcome)
+    OUT_TAKEN, OUT_FALL: return site.next_clean;
+    OUT_DEFAULT: return site.next_default;
+    OUT_REPEAT: return site.next_repeat;
+    default: return WALK_END;
+  endcase
+endfunction
+
+// Flag each pass, turning through the states and the error flags
+function automatic int flagged_answer(int pass);
+  return encode_answer(pass % 3, 1 << (pass % 10));
+endfunction
+
+// Count the passes of a walk on flagged results only, from the BRANCH rules
+function automatic int flagged_passes(policy_site_t sites[$]);
+  int counters[NUM_COUNTERS];
+  int counter;
+  int site;
+  int passes;
+  outcome_e outcome;
+  foreach (counters[i]) counters[i] = 0;
+  site   = 0;
+  passes = 0;
+  while (site != WALK_END && passes < 64) begin
+    counter = counters[sites[site].counter];
+    outcome = branch_ref(0, 0, 1, 1, 1, 0, 0, sites[site].limit, sites[site].policy, counter);
+    counters[sites[site].counter] = counter;
+    site = next_site(sites[site], outcome);
+    passes++;
+  end
+  return passes;
+endfunction
+
+task automatic site_policy_case(string name, bit peer_mode, int delay, bit timeout_at_result,
+                                policy_site_t sites[$], int answers[$]);
+  longint pulse;
+  longint pass_start;
+  longint start;
+  longint done;
+  longint rtime;
+  longint frame_ts[$];
+  peer_frame_t frame_plan[$];
+  int counters[NUM_COUNTERS];
+  int counter;
+  int site;
+  int last_site;
+  int base;
+  int timeout;
+  int state;
+  bit flagged;
+  int limit;
+  int policy;
+  int passes;
+  outcome_e outcome;
+  begin_test(name);
+  check(sites.size() <= MAX_SITES, "bench site table too long");
+
+  // Lay out each site, every path TRIG carrying its own address as the waveform
+  timeout = timeout_at_result ? delay : 60;
+  foreach (sites[s]) begin
+    base = site_address(s);
+    program_words[base] = seq_enc_setref(BASE_NOW, 0);
+    program_words[base+1] = seq_enc_measure(BASE_TREF, 1, s, 0, 0, 0, 1, 32, 4);
+    program_words[base+2] = seq_enc_waituntil(8);
+    if (peer_mode) program_words[base+3] = seq_enc_wait_peer(0, 3, 0, TIMEOUT_ADDRESS, timeout);
+    else program_words[base+3] = seq_enc_wait_tones(0, 1, TIMEOUT_ADDRESS, timeout);
+    program_words[base+4] = seq_enc_branch(1, 1, 0, 0, sites[s].limit, sites[s].counter,
+                                           sites[s].policy, base + 12, base + 9, base + 7);
+    program_words[base+5] = seq_enc_trig(BASE_RTIME, 4, base + 5, 0, 3);
+    program_words[base+6] = seq_enc_jump(site_address(sites[s].next_clean));
+    program_words[base+7] = seq_enc_trig(BASE_RTIME, 5, base + 7, 0, 3);
+    program_words[base+8] = seq_enc_jump(site_address(sites[s].next_clean));
+    program_words[base+9] = seq_enc_trig(BASE_RTIME, 6, base + 9, 0, 3);
+    program_words[base+10] = seq_enc_jump(site_address(sites[s].next_default));
+    program_words[base+12] = seq_enc_trig(BASE_RTIME, 7, base + 12, 0, 3);
+    program_words[base+13] = seq_enc_jump(site_address(sites[s].next_repeat));
+  end
+  program_words[END_ADDRESS] = seq_enc_waituntil(60);
+  program_words[END_ADDRESS+1] = seq_enc_halt();
+  program_words[TIMEOUT_ADDRESS] = seq_enc_irq(8'h22);
+  program_words[TIMEOUT_ADDRESS+1] = seq_enc_halt();
+  load_program();
+  start_program(0, pulse);
+
+  // Plan every pass from the execution timing and the BRANCH rules, one counter per index
+  foreach (counters[i]) counters[i] = 0;
+  pass_start = pulse + 2;
+  site = 0;
+  last_site = 0;
+  passes = 0;
+  outcome = OUT_FALL;
+  while (site != WALK_END && passes < answers.size()) begin
+    state = answers[passes] & 3;
+    flagged = is_flagged(answers[passes] >> 2);
+    policy = sites[site].policy;
+    start = pass_start + 9;
+    done = start + delay;
+    rtime = rtime_ref(start, done);
+    base = site_address(site);
+    expect_trig(pass_start + 4, 1, site, 0);
+    if (peer_mode) begin
+      frame_ts.push_back(done);
+      frame_plan.push_back(make_frame(0, state, flagged, 0, 0, done - 2));
+    end else begin
+      plan_result(done, 0, passes, state, answers[passes] >> 2);
+    end
+    limit = sites[site].limit;
+    counter = counters[sites[site].counter];
+    outcome = branch_ref(state == 1, state == 2, flagged, 1, 1, 0, 0, limit, policy, counter);
+    counters[sites[site].counter] = counter;
+    case (outcome)
+      OUT_FALL:    expect_trig(rtime + 3, 4, base + 5, 0);
+      OUT_TAKEN:   expect_trig(rtime + 3, 5, base + 7, 0);
+      OUT_DEFAULT: expect_trig(rtime + 3, 6, base + 9, 0);
+      OUT_REPEAT:  expect_trig(rtime + 3, 7, base + 12, 0);
+      default: ;
+    endcase
+    pass_start = successor_cycle(start, done, outcome != OUT_FALL) + 3;
+    last_site = site;
+    site = next_site(sites[site], outcome);
+    passes++;
+  end
+  check(passes == answers.size() && site == WALK_END, "bench script does not end on its last pass");
+
+  // Push each peer frame in the cycle it completes the WAIT
+  while (longint'(ts) < pass_start) begin
+    step();
+    foreach (frame_ts[i]) begin
+      if (frame_ts[i] == longint'(ts)) push_frame(0, frame_plan[i]);
+    end
+  end
+
+  // Check the end of the walk and the passes made
+  if (outcome == OUT_ABORT) expect_abort(ABORT_FLAGGED, site_address(last_site) + 4, 0, 0);
+  else expect_halt(200);
+  check(armed_log.size() == passes, $sformatf("%0d armed, expected %0d", armed_log.size(), passes));
+  if (peer_mode) begin
+    check(pop_count[0] == passes, $sformatf("%0d peer pops, expected %0d", pop_count[0], passes));
+  end
+  check(irq_soft_count == 0, "a WAIT timed out");
+  end_test();
+endtask
+
+// Limits 0 and 15 on one site, at every completion delay
+task automatic test_policy_limits();
+  string wait_name[2] = '{"tone", "peer"};
+  string timeout_name[2] = '{"", ", timeout in the result cycle"};
+  string policy_name[4] = '{"DEFAULT", "ABORT", "REPEAT_THEN_DEFAULT", "REPEAT_THEN_ABORT"};
+  policy_site_t sites[$];
+  int answers[$];
+  int counter_index;
+  string suffix;
+  string name;
+
+  for (int peer_mode = 0; peer_mode < 2; peer_mode++) begin
+    if (peer_mode == 1 && NUM_PEERS == 0) continue;
+    for (int same = 0; same < 2; same++) begin
+      for (int delay = 0; delay <= 5; delay++) begin
+        for (int policy = POLICY_REPEAT_DEFAULT; policy <= POLICY_REPEAT_ABORT; policy++) begin
+          counter_index = (delay + policy) % NUM_COUNTERS;
+          suffix = $sformatf("%s WAIT done at start + %0d%s", wait_name[peer_mode], delay,
+                             timeout_name[same]);
+
+          // Fifteen repeats, then the policy on the sixteenth flagged result
+          sites = '{make_site(15, counter_index, policy, 0, WALK_END, 0)};
+          answers.delete();
+          for (int k = 0; k <= 15; k++) answers.push_back(flagged_answer(k));
+          site_policy_case($sformatf("%s limit 15, %s", policy_name[policy], suffix), peer_mode,
+                           delay, same, sites, answers);
+
+          // Clean pass first, then the policy at once
+          sites   = '{make_site(0, counter_index, policy, 0, WALK_END, 0)};
+          answers = '{encode_answer(1, 0), flagged_answer(3)};
+          site_policy_case($sformatf("%s limit 0, %s", policy_name[policy], suffix), peer_mode,
+                           delay, same, sites, answers);
+        end
+      end
+    end
+  end
+
+  // Counter at 15 reset by a clean result, then fifteen repeats again
+  for (int delay = 0; delay <= 5; delay++) begin
+    sites = '{make_site(15, delay % NUM_COUNTERS, POLICY_REPEAT_DEFAULT, 0, WALK_END, 0)};
+    answers.delete();
+    for (int k = 0; k < 15; k++) answers.push_back(flagged_answer(k));
+    answers.push_back(encode_answer(0, 0));
+    for (int k = 0; k <= 15; k++) answers.push_back(flagged_answer(k + 5));
+    name = $sformatf("REPEAT_THEN_DEFAULT limit 15 re-armed at the limit, WAIT done at start + %0d",
+                     delay);
+    site_policy_case(name, 0, delay, 0, sites, answers);
+  end
+endtask
+
+// One counter shared by BRANCHes of limits 5, 2 and 0
+task automatic test_shared_counter();
+  string wait_name[2] = '{"tone", "peer"};
+  string timeout_name[2] = '{"", ", timeout in the result cycle"};
+  string policy_name[4] = '{"DEFAULT", "ABORT", "REPEAT_THEN_DEFAULT", "REPEAT_THEN_ABORT"};
+  int two_policy[3] = '{POLICY_REPEAT_DEFAULT, POLICY_REPEAT_ABORT, POLICY_REPEAT_DEFAULT};
+  int zero_policy[3] = '{POLICY_REPEAT_DEFAULT, POLICY_REPEAT_DEFAULT, POLICY_REPEAT_ABORT};
+  policy_site_t sites[$];
+  int answers[$];
+  int index;
+  string name;
+  string suffix;
+
+  // Sites 0 to 2 repeat at limit 5 into site 3 (limit 2, counter 3). Site 4 repeats at limit 2
+  // into site 5 (limit 0, counter 1), and site 6 repeats at limit 2 until it takes the default.
+  for (int peer_mode = 0; peer_mode < 2; peer_mode++) begin
+    if (peer_mode == 1 && NUM_PEERS == 0) continue;
+    for (int same = 0; same < 2; same++) begin
+      for (int delay = 0; delay <= 5; delay++) begin
+        for (int walk = 0; walk < 3; walk++) begin
+          index = (delay + walk) % NUM_COUNTERS;
+          sites = '{
+              make_site(5, index, POLICY_REPEAT_DEFAULT, WALK_END, WALK_END, 1),
+              make_site(5, index, POLICY_REPEAT_DEFAULT, WALK_END, WALK_END, 2),
+              make_site(5, index, POLICY_REPEAT_DEFAULT, WALK_END, WALK_END, 3),
+              make_site(2, index, two_policy[walk], WALK_END, 4, WALK_END),
+              make_site(2, index, POLICY_REPEAT_DEFAULT, WALK_END, WALK_END, 5),
+              make_site(0, index, zero_policy[walk], WALK_END, 6, WALK_END),
+              make_site(2, index, POLICY_REPEAT_DEFAULT, WALK_END, WALK_END, 6)
+          };
+          answers.delete();
+          for (int k = 0; k < flagged_passes(sites); k++) answers.push_back(flagged_answer(k));
+          name = $sformatf(
+              "counter 3 into limit 2 %s and counter 1 into limit 0 %s",
+              policy_name[two_policy[walk]],
+              policy_name[zero_policy[walk]]
+          );
+          suffix = $sformatf("%s WAIT done at start + %0d%s", wait_name[peer_mode], delay,
+                             timeout_name[same]);
+          site_policy_case({name, ", ", suffix}, peer_mode, delay, same, sites, answers);
+        end
+      end
+    end
+  end
+endtask
+
 // Host stop
 task automatic test_stop();
   longint pulse;
@@ -1760,6 +2034,8 @@ task automatic run_suite();
   test_slots_in_flight();
   test_policies();
   test_joined_policies();
+  test_policy_limits();
+  test_shared_counter();
   test_stop();
   test_timebase();
   test_timebase_pc();
