@@ -41,8 +41,18 @@ Tests
      - Window queue alone, driven cycle by cycle against cycles worked out
        from the interface specification: windows discarded by a flush in each
        arm stage and in the queue, a flush and a jump in one cycle, COLLISION
-       windows whose triggers left or were discarded, and windows armed after
-       a flush that keeps a window
+       windows whose triggers left or were discarded, windows armed after a
+       flush that keeps a window, and a flush in each cycle from the MEASURE
+       of a COLLISION window behind a kept window to three cycles after it. No
+       abort or stop can put a flush in the MEASURE cycle itself, so that case
+       accepts the window leaving either with the discarded windows or in its
+       own F + 1. Every case also compares the COLLISION output and the busy
+       flag in every cycle with the lifetimes of its windows. COLLISION must
+       pulse once in the cycle in which each COLLISION window leaves, one
+       cycle before the counter adds it, and never for another null window.
+       Busy must be high from the cycle after each MEASURE to the cycle in
+       which its window leaves, or to the cycle in which the last sample of a
+       window that opens reaches stage 1
    * - ``make tb-test``
      - Top-level scenarios on fixed seeds, from random initial state, with the
        bound checkers' assertions on. The stimulus and the initial state share

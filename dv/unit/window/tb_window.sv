@@ -6,8 +6,12 @@ module tb_window;
   localparam int CAUSE_COLLISION = 1;
   localparam int CAUSE_ABORTED = 2;
   localparam int CAUSE_TIMEBASE = 4;
-  localparam int ANY_CYCLE = -1;
   localparam int CASE_CYCLES = 300;
+
+  // The counter adds a COLLISION window in the cycle after it leaves the queue. The queue raises
+  // its pulse a cycle ahead of that, in the leave cycle, and the top-level scenario
+  // collision_jump_leave checks the counter's own cycle.
+  localparam int COLLISION_AHEAD = 1;
 
   typedef struct {
     int at;
@@ -22,6 +26,13 @@ module tb_window;
     int shot;
     int cause;
   } event_t;
+
+  typedef struct {
+    int shot;
+    int leave;
+    int last;
+    bit collision;
+  } life_t;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -80,6 +91,9 @@ module tb_window;
   int jump_at[$];
   event_t nulls[$];
   event_t opens[$];
+  life_t lives[$];
+  bit collision_log[1:CASE_CYCLES];
+  bit busy_log[1:CASE_CYCLES];
   int checks = 0;
   int failures = 0;
   int case_start_failures = 0;
@@ -106,6 +120,7 @@ module tb_window;
     jump_at.delete();
     nulls.delete();
     opens.delete();
+    lives.delete();
     delay_cycles  = DELAY_W'(cycles);
     delay_samples = 2'(samples);
   endtask
@@ -145,7 +160,7 @@ module tb_window;
       jump_s2 = jump_s1;
       jump_s1 = listed(jump_at, cycle);
 
-      // Log null events and window openings of this cycle
+      // Log the outputs of this cycle
       #1;
       if (win_valid && !win_ready) fail($sformatf("arm in cycle %0d refused", cycle));
       if (null_event.valid) begin
@@ -157,14 +172,30 @@ module tb_window;
       if (cap_hi_s1.valid && cap_hi_s1.first) begin
         opens.push_back('{cycle, int'(cap_hi_s1.shot), 0});
       end
+      collision_log[cycle] = collision;
+      busy_log[cycle] = busy;
       @(posedge clk);
       #1;
     end
   endtask
 
+  function automatic int arm_index(int shot);
+    foreach (arms[i]) if (arms[i].shot == shot) return i;
+    return -1;
+  endfunction
+
+  // Stage-1 cycle of the last sample of an armed window
+  function automatic int last_cycle(int shot);
+    arm_t arm = arms[arm_index(shot)];
+    int   first = 4 * (arm.trigger + int'(delay_cycles)) + arm.offset + int'(delay_samples);
+    return (first + 4 * arm.length - 1) / 4;
+  endfunction
+
+  // A null window leaves the queue in the cycle before its null event
   task automatic expect_null(int shot, int cause, int cycle);
     int found = -1;
     checks++;
+    lives.push_back('{shot, cycle - 1, -1, cause == CAUSE_COLLISION});
     foreach (nulls[i]) begin
       if (nulls[i].shot == shot) begin
         if (found >= 0) fail($sformatf("shot %0d retired twice", shot));
@@ -176,15 +207,24 @@ module tb_window;
     end else if (nulls[found].cause != cause) begin
       fail($sformatf(
            "shot %0d retired with cause %03b, expected %03b", shot, nulls[found].cause, cause));
-    end else if (cycle != ANY_CYCLE && nulls[found].cycle != cycle) begin
+    end else if (nulls[found].cycle != cycle) begin
       fail($sformatf(
            "shot %0d null event in cycle %0d, expected %0d", shot, nulls[found].cycle, cycle));
     end
   endtask
 
+  // Accept either of two null event cycles, and take the lifetime from the one seen
+  task automatic expect_null_either(int shot, int cause, int cycle, int other);
+    int seen = cycle;
+    foreach (nulls[i]) if (nulls[i].shot == shot && nulls[i].cycle == other) seen = other;
+    expect_null(shot, cause, seen);
+  endtask
+
+  // A window that opens leaves the queue in its first stage-1 cycle
   task automatic expect_open(int shot, int cycle);
     int found = -1;
     checks++;
+    lives.push_back('{shot, cycle, last_cycle(shot), 1'b0});
     foreach (opens[i]) if (opens[i].shot == shot) found = i;
     if (found < 0) fail($sformatf("shot %0d never opened", shot));
     else if (opens[found].cycle != cycle) begin
@@ -196,7 +236,84 @@ module tb_window;
     end
   endtask
 
+  function automatic int pulse_cycle(life_t life);
+    return life.leave + 1 - COLLISION_AHEAD;
+  endfunction
+
+  // Check COLLISION and busy against the lifetimes of the case
+  task automatic check_status();
+    bit want_collision[1:CASE_CYCLES];
+    bit want_busy[1:CASE_CYCLES];
+    int extra = 0;
+    int first_extra = 0;
+    int wrong = 0;
+    int first_wrong = 0;
+
+    // Build the expected waveforms
+    want_collision = '{default: 1'b0};
+    want_busy = '{default: 1'b0};
+    foreach (arms[i]) begin
+      bit known = 1'b0;
+      foreach (lives[j]) if (lives[j].shot == arms[i].shot) known = 1'b1;
+      if (!known)
+        fail($sformatf("shot %0d has no expected exit, so busy cannot be checked", arms[i].shot));
+    end
+    foreach (lives[i]) begin
+      int armed = arms[arm_index(lives[i].shot)].at;
+      for (int cycle = armed + 1; cycle <= lives[i].leave; cycle++) want_busy[cycle] = 1'b1;
+      for (int cycle = lives[i].leave; cycle <= lives[i].last; cycle++) want_busy[cycle] = 1'b1;
+      if (lives[i].collision) want_collision[pulse_cycle(lives[i])] = 1'b1;
+    end
+
+    // Compare one pulse per COLLISION window
+    foreach (lives[i]) begin
+      if (lives[i].collision) begin
+        checks++;
+        if (!collision_log[pulse_cycle(lives[i])]) begin
+          fail($sformatf(
+               "no COLLISION pulse for shot %0d in cycle %0d", lives[i].shot, pulse_cycle(lives[i])
+               ));
+        end
+      end
+    end
+
+    // Compare the quiet cycles of COLLISION
+    checks++;
+    for (int cycle = 1; cycle <= CASE_CYCLES; cycle++) begin
+      if (collision_log[cycle] && !want_collision[cycle]) begin
+        if (extra == 0) first_extra = cycle;
+        extra++;
+      end
+    end
+    if (extra != 0) begin
+      fail($sformatf(
+           "%0d COLLISION pulses with no COLLISION window due, first in cycle %0d",
+           extra,
+           first_extra
+           ));
+    end
+
+    // Compare busy in every cycle
+    checks++;
+    for (int cycle = 1; cycle <= CASE_CYCLES; cycle++) begin
+      if (busy_log[cycle] != want_busy[cycle]) begin
+        if (wrong == 0) first_wrong = cycle;
+        wrong++;
+      end
+    end
+    if (wrong != 0) begin
+      fail($sformatf(
+           "busy wrong in %0d cycles, first in cycle %0d (%0b, expected %0b)",
+           wrong,
+           first_wrong,
+           busy_log[first_wrong],
+           want_busy[first_wrong]
+           ));
+    end
+  endtask
+
   task automatic end_case();
+    check_status();
     if (failures == case_start_failures) $display("window-test: %s passed", case_name);
   endtask
 
@@ -237,7 +354,8 @@ module tb_window;
     expect_open(3, 100);
     end_case();
 
-    // A jump wins over the discard, and C keeps its cause
+    // A jump wins over the discard, and C keeps its cause. The jump seen at stage 1 in cycle 14
+    // retires the queue in cycle 15, the cycle in which the flush would, so both leave as above.
     begin_case("jump and flush in one cycle", 0, 0);
     arms.push_back('{10, 2000, 0, 256, 1});
     arms.push_back('{11, 2128, 0, 32, 2});
@@ -245,8 +363,8 @@ module tb_window;
     jump_at.push_back(14);
     arms.push_back('{40, 100, 0, 32, 3});
     run_case();
-    expect_null(1, CAUSE_TIMEBASE, ANY_CYCLE);
-    expect_null(2, CAUSE_COLLISION, ANY_CYCLE);
+    expect_null(1, CAUSE_TIMEBASE, 16);
+    expect_null(2, CAUSE_COLLISION, 17);
     expect_open(3, 100);
     end_case();
 
@@ -313,6 +431,24 @@ module tb_window;
     expect_null(2, CAUSE_COLLISION, 102);
     expect_open(3, 132);
     end_case();
+
+    // H's trigger has left, and C inside H is COLLISION at its MEASURE in cycle 105. A flush from
+    // cycle 106 on discards C, which then leaves right after H as a null head. A flush in cycle 105
+    // stands for an abort in cycle 104, after which no MEASURE can execute, so whether it discards
+    // C is not fixed. C then leaves either after H or in its own F + 1.
+    for (int lag = 0; lag <= 3; lag++) begin
+      begin_case($sformatf("COLLISION C behind kept H, flush at its MEASURE + %0d", lag), 20, 0);
+      arms.push_back('{10, 100, 0, 32, 1});
+      left_at.push_back(99);
+      left_shots.push_back(1);
+      arms.push_back('{105, 125, 0, 32, 2});
+      flush_at.push_back(105 + lag);
+      run_case();
+      expect_open(1, 120);
+      if (lag == 0) expect_null_either(2, CAUSE_COLLISION, 122, 146);
+      else expect_null(2, CAUSE_COLLISION, 122);
+      end_case();
+    end
 
     $display("window-test: %0d checks, %0d failed", checks, failures);
     if (failures == 0) $display("window-test: PASSED");
