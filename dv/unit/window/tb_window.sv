@@ -8,9 +8,9 @@ module tb_window;
   localparam int CAUSE_TIMEBASE = 4;
   localparam int CASE_CYCLES = 300;
 
-  // The counter adds a COLLISION window in the cycle after it leaves the queue. The queue raises
-  // its pulse a cycle ahead of that, in the leave cycle, and the top-level scenario
-  // collision_jump_leave checks the counter's own cycle.
+  // The counter adds a COLLISION window in the cycle after it leaves the queue. The front
+  // registers the queue's pulse once on its way to the counter, so the pulse is due in the leave
+  // cycle. The top-level scenario collision_jump_leave checks the counter's own cycle.
   localparam int COLLISION_AHEAD = 1;
 
   typedef struct {
