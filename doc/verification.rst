@@ -128,6 +128,18 @@ reset. After its failing writes the scenario reads back each mapped register
 and RAM word that they addressed, and it writes a high word to show that the
 held low word did not change.
 
+An address whose two low bits are not 0 must fail like any unmapped address.
+``bus_error_response`` reads and writes the three such addresses above a word
+in every region, each access between two reads of that word: ID, START_PC,
+CTRL, IRQ_STATUS, DC, NCO_FREQ of the last tone, the ABORTED counter while it
+holds 1, and both halves of a program word and of the last table entry. The
+writes carry data that would change a writable word, set START and SWAP on CTRL,
+and clear the counter and IRQ_STATUS. The testbench drives ``pstrb`` 0 on
+reads, except that the same scenario also reads registers, program and table
+words with other ``pstrb`` values. These reads must return the same data and
+wait states, and must still fail on an unmapped or unaligned address. Each
+scenario prints how many of its reads carried a nonzero ``pstrb``.
+
 The interface specification leaves one outcome free. A window not judged
 COLLISION whose first sample is in the jump cycle or one of the two cycles
 after it either opens flagged TIMEBASE or retires as a TIMEBASE null window.
@@ -662,10 +674,7 @@ A read whose data the model does not know (a program entry or table entry not
 written since power-up, a table read in the two cycles after a swap, or a
 counter or IRQ_STATUS that the model left open) is not compared with the
 model, ``pslverr`` included. Its wait states are still checked, and so is the
-zero data of such a read when it fails. No scenario
-makes an access with ``paddr[1:0]`` not zero, because the interface
-specification does not say whether such an address is mapped, and no read
-carries a nonzero ``pstrb``.
+zero data of such a read when it fails.
 
 A window whose readout trigger an abort or a host stop discards becomes null
 in the second cycle after the cycle in which the flush takes effect. Up to a

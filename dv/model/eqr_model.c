@@ -478,6 +478,16 @@ void eqr_model_apb(int64_t ts, int write, int addr, uint32_t wdata, uint32_t *rd
   if (!initialised) eqr_model_reset();
   unsigned address = (unsigned)addr & 0xFFFF;
   wait_states = 0;
+
+  /* Map no address with either low bit set, in every region */
+  if (address & 3) {
+    *rdata = 0;
+    *slverr = 1;
+    *check = 1;
+    read_mask = 0xFFFFFFFFu;
+    return;
+  }
+
   if (write) {
     *rdata = 0;
     apb_write(address, wdata, slverr, check);

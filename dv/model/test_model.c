@@ -2749,6 +2749,82 @@ static void test_registers(void) {
   if (NUM_TONES < 8) check(apb(1, (int)EQR_NCO_FREQ(NUM_TONES), 1, NULL), "tone beyond NUM_TONES");
 }
 
+/* Read and write the three addresses above a mapped word, each of which must fail with zero data and
+   no wait states */
+static void unaligned_accesses(unsigned addr, uint32_t data) {
+  for (unsigned offset = 1; offset < 4; offset++) {
+    for (int write = 0; write < 2; write++) {
+      uint32_t value = 0x5A5A5A5Au;
+      int slverr = 0, checked = 0;
+      eqr_model_apb(bench_ts - 1, write, (int)(addr + offset), data, &value, &slverr, &checked);
+      int waits = eqr_model_wait_states();
+      run(1);
+      char text[120];
+      snprintf(text, sizeof(text), "%s 0x%04x fails with zero data and no wait states", write ? "write" : "read",
+               addr + offset);
+      check(slverr && checked && value == 0 && waits == 0, text);
+    }
+  }
+}
+
+/* Two RAM words with the low word held between them, then unaligned accesses to both halves */
+static void unaligned_ram(unsigned addr, const char *name) {
+  char text[120];
+  uint32_t low, high;
+  write64((int)addr, 0x2222222211111111ull);
+  apb(1, (int)addr, 0x33333333u, NULL);
+  unaligned_accesses(addr, 0xDEADBEEFu);
+  unaligned_accesses(addr + 4, 0xDEADBEEFu);
+  apb(0, (int)addr, 0, &low);
+  apb(0, (int)addr + 4, 0, &high);
+  snprintf(text, sizeof(text), "%s word unchanged by unaligned writes", name);
+  check(low == 0x11111111u && high == 0x22222222u, text);
+  apb(1, (int)addr + 4, 0x44444444u, NULL);
+  apb(0, (int)addr, 0, &low);
+  apb(0, (int)addr + 4, 0, &high);
+  snprintf(text, sizeof(text), "%s high word write stores the held low word", name);
+  check(low == 0x33333333u && high == 0x44444444u, text);
+}
+
+static void test_unaligned(void) {
+  printf("registers: addresses whose two low bits are not 0\n");
+  start_from_reset();
+  uint32_t value;
+
+  /* Global, front and tone registers */
+  apb(1, EQR_START_PC, 0x155, NULL);
+  apb(1, EQR_DC, 0x00120034u, NULL);
+  apb(1, EQR_NCO_FREQ(NUM_TONES - 1), 0x13579BDFu, NULL);
+  unaligned_accesses(EQR_ID, 0xFFFFFFFFu);
+  unaligned_accesses(EQR_CTRL, EQR_CTRL_START | EQR_CTRL_SWAP);
+  unaligned_accesses(EQR_START_PC, 0x2AA);
+  unaligned_accesses(EQR_DC, 0x0FFF0FFFu);
+  unaligned_accesses(EQR_NCO_FREQ(NUM_TONES - 1), 0xECA86420u);
+  run(4);
+  apb(0, EQR_STATUS, 0, &value);
+  check_value(value & (EQR_STATUS_STATE_MASK | EQR_STATUS_SWAP_PENDING), EQR_STATE_HALTED,
+              "unaligned CTRL writes neither start nor swap");
+  apb(0, EQR_START_PC, 0, &value);
+  check_value(value, 0x155, "START_PC unchanged");
+  apb(0, EQR_DC, 0, &value);
+  check_value(value, 0x00120034, "DC unchanged");
+  apb(0, EQR_NCO_FREQ(NUM_TONES - 1), 0, &value);
+  check_value(value, 0x13579BDF, "NCO_FREQ of the last tone unchanged");
+
+  /* Counter held at 1 by an abort */
+  uint64_t broken[] = {op_word(15), op_word(EQR_OP_HALT)};
+  load_words(broken, 2);
+  start_program(0);
+  run(20);
+  check_value(read_counter(EQR_ERR_ABORTED), 1, "ABORTED counts the abort");
+  unaligned_accesses(EQR_ERR(EQR_ERR_ABORTED), 1);
+  check_value(read_counter(EQR_ERR_ABORTED), 1, "ABORTED not cleared by unaligned writes");
+
+  /* Program and table */
+  unaligned_ram(EQR_PROG(5), "program");
+  unaligned_ram(EQR_KERNEL(NUM_TONES - 1, MAX_WINDOW - 1), "table");
+}
+
 int main(void) {
   test_crc();
   test_rounding();
@@ -2793,6 +2869,7 @@ int main(void) {
   test_jump_passed_head();
   test_abort_meetings();
   test_registers();
+  test_unaligned();
   test_collision_at_jump_leave();
   test_peer_disable_timeout();
   test_status_after_halt();

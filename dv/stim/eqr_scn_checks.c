@@ -437,6 +437,17 @@ static uint32_t table_gap(void) {
   return TABLE_BELOW;
 }
 
+/* Access the three unaligned addresses above a word, each between reads of the word, which keeps its value */
+static void unaligned_around(uint32_t addr, uint32_t value, uint32_t data) {
+  for (uint32_t offset = 1; offset < 4; offset++) {
+    expect_reg(addr, value, 0xFFFFFFFFu);
+    expect_error_read(addr + offset);
+    expect_reg(addr, value, 0xFFFFFFFFu);
+    expect_error_write(addr + offset, data);
+  }
+  expect_reg(addr, value, 0xFFFFFFFFu);
+}
+
 static void build_bus_error_response(void) {
   int tones = EQR_NUM_TONES;
   struct profile shape = {tones, SHORT_LENGTH, 0, 0, 1, 0};
@@ -470,6 +481,14 @@ static void build_bus_error_response(void) {
   reset(1);
   expect_error_write(EQR_STATUS, EQR_STATE_RUNNING);
   expect_reg(EQR_STATUS, 0, 0xFFFFFFFFu);
+
+  note("unaligned read and write in the first cycle after reset");
+  reset(1);
+  expect_error_read(EQR_START_PC + 2);
+  expect_reg(EQR_START_PC, 0, 0xFFFFFFFFu);
+  reset(1);
+  expect_error_write(EQR_START_PC + 1, 0x3FFu);
+  expect_reg(EQR_START_PC, 0, 0xFFFFFFFFu);
 
   /* START acts in the cycle after its write, so STATUS is read from W + 4 */
   note("partial CTRL write in the first cycle after reset");
@@ -532,6 +551,48 @@ static void build_bus_error_response(void) {
   expect_error_strobe(0x002Cu, 0, 0x1);
   expect_reg(EQR_ID, EQR_ID_VALUE, 0xFFFFFFFFu);
 
+  note("unaligned addresses in the global, front and tone registers");
+  uint32_t tone_word = 0x2468ACE1u;
+  write_reg(EQR_NCO_FREQ(tones - 1), tone_word);
+  unaligned_around(EQR_ID, EQR_ID_VALUE, 0);
+  unaligned_around(EQR_START_PC, 0x155, ~0x155u);
+  unaligned_around(EQR_CTRL, 0, EQR_CTRL_START | EQR_CTRL_SWAP);
+  unaligned_around(EQR_DC, 0x00120034u, ~0x00120034u);
+  unaligned_around(EQR_NCO_FREQ(tones - 1), tone_word, ~tone_word);
+  expect_reg(EQR_STATUS, 0, 0xFFFFFFFFu);
+
+  /* An unaligned low word write must not replace the held word, which the high word write then stores */
+  note("unaligned addresses in the program and table");
+  write_reg(EQR_PROG(HELD_ENTRY), HELD_HIGH);
+  unaligned_around(EQR_PROG(HELD_ENTRY), HELD_LOW, STRAY_WORD);
+  unaligned_around(EQR_PROG(HELD_ENTRY) + 4, HELD_HIGH, STRAY_WORD);
+  write_reg(EQR_PROG(HELD_ENTRY) + 4, HELD_LOW);
+  expect_program_word(HELD_ENTRY, (uint64_t)HELD_LOW << 32 | HELD_HIGH);
+  write_reg(last_table, HELD_LOW);
+  unaligned_around(last_table, (uint32_t)table_word, STRAY_WORD);
+  unaligned_around(last_table + 4, (uint32_t)(table_word >> 32), STRAY_WORD);
+  write_reg(last_table + 4, HELD_HIGH);
+  expect_reg(last_table, HELD_LOW, 0xFFFFFFFFu);
+  expect_reg(last_table + 4, HELD_HIGH, 0xFFFFFFFFu);
+  write_word(EQR_PROG(HELD_ENTRY), held);
+  write_word(last_table, table_word);
+
+  note("reads with nonzero pstrb");
+  expect_reg_strobe(EQR_ID, EQR_ID_VALUE, 0xFFFFFFFFu, 0xF);
+  expect_reg_strobe(EQR_BUILD, build, 0xFFFFFFFFu, 0x1);
+  expect_reg_strobe(EQR_START_PC, 0x155, 0xFFFFFFFFu, 0x8);
+  expect_reg_strobe(EQR_CTRL, 0, 0xFFFFFFFFu, 0x7);
+  expect_reg_strobe(EQR_DC, 0x00120034u, 0xFFFFFFFFu, 0x6);
+  expect_reg_strobe(EQR_NCO_FREQ(tones - 1), tone_word, 0xFFFFFFFFu, 0xA);
+  expect_reg_strobe(EQR_PROG(HELD_ENTRY), HELD_LOW, 0xFFFFFFFFu, 0x3);
+  expect_reg_strobe(EQR_PROG(HELD_ENTRY) + 4, HELD_HIGH, 0xFFFFFFFFu, 0xF);
+  expect_reg_strobe(last_table, (uint32_t)table_word, 0xFFFFFFFFu, 0xC);
+  expect_reg_strobe(last_table + 4, (uint32_t)(table_word >> 32), 0xFFFFFFFFu, 0x5);
+  expect_error_read_strobe(0x002Cu, 0xF);
+  expect_error_read_strobe(EQR_START_PC + 1, 0xF);
+  expect_error_read_strobe(table_gap(), 0x9);
+  expect_reg(EQR_START_PC, 0x155, 0xFFFFFFFFu);
+
   /* A failing low word write must leave the held word, which the next high word write stores */
   note("partial RAM writes keep the held low word and the stored words");
   write_reg(EQR_PROG(HELD_ENTRY), HELD_HIGH);
@@ -556,6 +617,12 @@ static void build_bus_error_response(void) {
   expect_reg(EQR_ERR(EQR_ERR_ABORTED), 1, 0xFFFFFFFFu);
   expect_error_strobe(EQR_IRQ_STATUS, 0x3Fu, 0x1);
   expect_reg(EQR_IRQ_STATUS, EQR_IRQ_ABORT | EQR_IRQ_ERROR, 0xFFFFFFFFu);
+
+  note("unaligned clears of a counter and of IRQ_STATUS");
+  unaligned_around(EQR_ERR(EQR_ERR_ABORTED), 1, 0xFFFFFFFFu);
+  unaligned_around(EQR_IRQ_STATUS, EQR_IRQ_ABORT | EQR_IRQ_ERROR, 0x3Fu);
+  expect_reg_strobe(EQR_ERR(EQR_ERR_ABORTED), 1, 0xFFFFFFFFu, 0x1);
+  expect_reg_strobe(EQR_IRQ_STATUS, EQR_IRQ_ABORT | EQR_IRQ_ERROR, 0xFFFFFFFFu, 0xF);
   write_reg(EQR_ERR(EQR_ERR_ABORTED), 1);
   write_reg(EQR_IRQ_STATUS, 0x3Fu);
   expect_reg(EQR_ERR(EQR_ERR_ABORTED), 0, 0xFFFFFFFFu);

@@ -74,7 +74,7 @@ struct op *push(int kind, int addr, uint32_t data) {
   entry->kind = kind;
   entry->addr = addr;
   entry->data = data;
-  entry->strobe = 0xF;
+  entry->strobe = kind == EQR_OP_APB_READ ? 0 : 0xF;
   return entry;
 }
 
@@ -96,6 +96,17 @@ void expect_reg(uint32_t addr, uint32_t value, uint32_t mask) {
   entry->check = 1;
   entry->expect = value;
   entry->mask = mask;
+}
+
+/* Read with nonzero strobes, which a read must ignore */
+void expect_reg_strobe(uint32_t addr, uint32_t value, uint32_t mask, int strobe) {
+  expect_reg(addr, value, mask);
+  ops[op_count - 1].strobe = strobe;
+}
+
+void expect_error_read_strobe(uint32_t addr, int strobe) {
+  expect_error_read(addr);
+  ops[op_count - 1].strobe = strobe;
 }
 
 /* Expect a bus error on a read: the expected value field carries no meaning */
@@ -530,7 +541,9 @@ int eqr_scn_next_op(int *kind, int *addr, uint32_t *data) {
 }
 
 int eqr_scn_strobe(void) {
-  return op_current && op_current->kind == EQR_OP_APB_WRITE ? op_current->strobe : 0xF;
+  if (!op_current) return 0xF;
+  if (op_current->kind == EQR_OP_APB_WRITE || op_current->kind == EQR_OP_APB_READ) return op_current->strobe;
+  return 0xF;
 }
 
 int eqr_scn_cycle_limit(void) { return cycle_limit; }

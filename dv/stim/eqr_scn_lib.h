@@ -167,6 +167,8 @@ void write_reg(uint32_t addr, uint32_t data);
 void expect_error_strobe(uint32_t addr, uint32_t data, int strobe);
 void read_reg(uint32_t addr);
 void expect_reg(uint32_t addr, uint32_t value, uint32_t mask);
+void expect_reg_strobe(uint32_t addr, uint32_t value, uint32_t mask, int strobe);
+void expect_error_read_strobe(uint32_t addr, int strobe);
 void expect_error_read(uint32_t addr);
 void expect_error_write(uint32_t addr, uint32_t data);
 void expect_write_ok(uint32_t addr, uint32_t data);

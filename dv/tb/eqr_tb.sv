@@ -126,7 +126,7 @@ module eqr_tb;
           return;
         end
         OP_APB_READ: begin
-          apb.start(1'b0, addr, 0, 0);
+          apb.start(1'b0, addr, 0, eqr_scn_strobe());
           host = HOST_APB;
           return;
         end
@@ -442,6 +442,7 @@ module eqr_tb;
     irq_checked = 0;
     irq_skipped = 0;
     apb.accesses = 0;
+    apb.strobed_reads = 0;
     triggers.compared = 0;
     frames.compared = 0;
     board.clear_counts();
@@ -489,11 +490,12 @@ module eqr_tb;
     sink.flush();
 
     eqr_tb_log::info($sformatf(
-                     "%0d cycles, %0d APB accesses (%0d checked, %0d failed), irq_o checked in %0d cycles and left unchecked in %0d",
+                     "%0d cycles, %0d APB accesses (%0d checked, %0d failed, %0d reads with nonzero pstrb), irq_o checked in %0d cycles and left unchecked in %0d",
                      cycles,
                      apb.accesses,
                      apb_checked,
                      apb_failed,
+                     apb.strobed_reads,
                      irq_checked,
                      irq_skipped
                      ));

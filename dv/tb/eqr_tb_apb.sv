@@ -23,6 +23,7 @@ package eqr_tb_apb_pkg;
     bit slverr;
     bit [31:0] noise;
     int accesses;
+    int strobed_reads;
 
     function new(virtual eqr_tb_if bus);
       this.bus = bus;
@@ -34,7 +35,7 @@ package eqr_tb_apb_pkg;
       this.write = write;
       this.addr = addr[15:0];
       this.wdata = write ? data : '0;
-      this.strobe = write ? strobe[3:0] : 4'h0;
+      this.strobe = strobe[3:0];
       phase = PHASE_SETUP;
       wait_cycles = 0;
     endfunction
@@ -82,6 +83,7 @@ package eqr_tb_apb_pkg;
           rdata = bus.prdata;
           slverr = bus.pslverr;
           accesses++;
+          if (!write && strobe != 4'h0) strobed_reads++;
         end else begin
           wait_cycles++;
         end
