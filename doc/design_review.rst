@@ -998,7 +998,7 @@ samples, J the jump cycle and W0 a window from before the jump.
        same read fails with ``pslverr`` and returns zero.
      - medium
      - The condition reads "it writes with ``pstrb`` other than 0xF".
-     - none yet
+     - tb:bus_error_response
 
 Findings from directed tests and probes
 ---------------------------------------
