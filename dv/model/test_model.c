@@ -21,7 +21,7 @@ static void check(int ok, const char *what) {
 }
 
 static void check_value(long long seen, long long expected, const char *what) {
-  char text[160];
+  char text[256];
   snprintf(text, sizeof(text), "%s (expected %lld, got %lld)", what, expected, seen);
   check(seen == expected, text);
 }
