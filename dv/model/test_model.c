@@ -396,32 +396,43 @@ static const struct margin_case margin_cases[] = {
     {0, 0, 0, 10, -10, 10, 3, 0, 1, "NONE"},
 };
 
+/* Build a zero-sum calibration from the three offsets */
+static void offset_cal(struct tone_cal *tc, int e01, int e02, int e12) {
+  memset(tc, 0, sizeof(*tc));
+  tc->rot = 16384;
+  tc->b01 = 32767;
+  tc->b02 = 32767u << 16;
+  tc->b12 = 32767u << 16;
+  tc->e01 = (uint32_t)e01 & 0xFFFFF;
+  tc->e02 = (uint32_t)e02 & 0xFFFFF;
+  tc->e12 = (uint32_t)e12 & 0xFFFFF;
+  tc->radius2_lo = 0xFFFFFFFFu;
+  tc->radius2_hi = 0xFF;
+}
+
+/* Discriminate a zero sum and check its state */
+static void check_origin_state(const struct tone_cal *tc, int state, const char *what, struct disc_out *out) {
+  struct disc_cal dc;
+  eqr_disc_decode(tc, &dc);
+  eqr_discriminate(&dc, 0, 0, out);
+  char text[120];
+  snprintf(text, sizeof text, "%s: state", what);
+  check_value(out->fixed_state, state, text);
+}
+
 static void test_guard_band(void) {
   printf("discriminator: GUARD below guard + %d and the confidence code\n", ROUNDING_ALLOWANCE);
   int count = (int)(sizeof margin_cases / sizeof margin_cases[0]);
   for (int index = 0; index < count; index++) {
     const struct margin_case *entry = &margin_cases[index];
     struct tone_cal tc;
-    memset(&tc, 0, sizeof(tc));
-    tc.rot = 16384;
-    tc.b01 = 32767;
-    tc.b02 = 32767u << 16;
-    tc.b12 = 32767u << 16;
-    tc.e01 = (uint32_t)entry->e01 & 0xFFFFF;
-    tc.e02 = (uint32_t)entry->e02 & 0xFFFFF;
-    tc.e12 = (uint32_t)entry->e12 & 0xFFFFF;
+    offset_cal(&tc, entry->e01, entry->e02, entry->e12);
     tc.guard = (uint32_t)entry->guard;
     tc.conf_lo = (uint32_t)entry->conf_lo;
     tc.conf_hi = (uint32_t)entry->conf_hi;
-    tc.radius2_lo = 0xFFFFFFFFu;
-    tc.radius2_hi = 0xFF;
-    struct disc_cal dc;
     struct disc_out out;
-    eqr_disc_decode(&tc, &dc);
-    eqr_discriminate(&dc, 0, 0, &out);
+    check_origin_state(&tc, entry->state, entry->what, &out);
     char text[120];
-    snprintf(text, sizeof text, "%s: state", entry->what);
-    check_value(out.fixed_state, entry->state, text);
     snprintf(text, sizeof text, "%s: confidence", entry->what);
     check_value(out.fixed_conf, entry->conf, text);
     snprintf(text, sizeof text, "%s: GUARD", entry->what);
@@ -481,23 +492,10 @@ static void test_margin_boundaries(void) {
   for (int index = 0; index < count; index++) {
     const struct boundary_case *entry = &boundary_cases[index];
     struct tone_cal tc;
-    memset(&tc, 0, sizeof(tc));
-    tc.rot = 16384;
-    tc.b01 = 32767;
-    tc.b02 = 32767u << 16;
-    tc.b12 = 32767u << 16;
-    tc.e01 = (uint32_t)entry->e01 & 0xFFFFF;
-    tc.e02 = (uint32_t)entry->e02 & 0xFFFFF;
-    tc.e12 = (uint32_t)entry->e12 & 0xFFFFF;
-    tc.radius2_lo = 0xFFFFFFFFu;
-    tc.radius2_hi = 0xFF;
-    struct disc_cal dc;
+    offset_cal(&tc, entry->e01, entry->e02, entry->e12);
     struct disc_out out;
-    eqr_disc_decode(&tc, &dc);
-    eqr_discriminate(&dc, 0, 0, &out);
+    check_origin_state(&tc, entry->state, entry->what, &out);
     char text[120];
-    snprintf(text, sizeof text, "%s: state", entry->what);
-    check_value(out.fixed_state, entry->state, text);
     snprintf(text, sizeof text, "%s: boundaries", entry->what);
     check_value(out.fixed_boundaries, entry->boundaries, text);
   }
