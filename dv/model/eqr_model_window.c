@@ -199,10 +199,21 @@ int eqr_window_arm(int64_t trig_time, int offset, int length, unsigned tones, in
   return index;
 }
 
+/* A jump in this cycle or the one before retires the queued windows no later than a discard from this cycle
+   would make them null */
+static int jump_discard_due(void) {
+  for (int i = 0; i < 2; i++)
+    if (eqr_m.tick >= eqr_m.jump_ticks[i] && eqr_m.tick < eqr_m.jump_ticks[i] + 2) return 1;
+  return 0;
+}
+
 void eqr_window_discard(int index, unsigned cause) {
   struct window *w = eqr_window_at(index);
+
+  /* Leave the window queued, so that the jump retires it as TIMEBASE. Only a window armed from the jump cycle
+     on is still queued here. */
   if (w->status == WIN_QUEUED) {
-    make_null(index, cause);
+    if (!jump_discard_due()) make_null(index, cause);
     return;
   }
 
@@ -217,10 +228,10 @@ void eqr_window_discard(int index, unsigned cause) {
   }
 }
 
-/* A window retired by a jump whose first sample is in the jump cycle or one of the two after it may open
-   flagged TIMEBASE instead. The null record stays the prediction and the opened form is accepted as well,
-   with the fields that the model does not follow on a TIMEBASE result left out. The counters that an
-   opened window would move, and STATUS.busy up to its last result, are left unchecked. */
+/* A window armed before a jump and retired by it whose first sample is in the jump cycle or one of the two
+   after it may open flagged TIMEBASE instead. The null record stays the prediction and the opened form is
+   accepted as well, with the fields that the model does not follow on a TIMEBASE result left out. The
+   counters that an opened window would move, and STATUS.busy up to its last result, are left unchecked. */
 static void free_outcome(int index, int64_t first_tick) {
   struct window *w = eqr_window_at(index);
 
@@ -277,8 +288,10 @@ void eqr_windows_timebase(int detected) {
     if (w->status == WIN_QUEUED) {
       make_null(index, FLAG_TIMEBASE);
       int64_t first_tick = eqr_m.tick + first_adc_cycle(w) - eqr_m.ts;
-      int64_t jump_tick = eqr_m.tick - (detected ? 0 : 2);
-      if (first_tick >= jump_tick && first_tick <= jump_tick + 2) free_outcome(index, first_tick);
+
+      /* Only a window armed before the jump may open instead. One armed from the jump cycle to the discard
+         cycle is always a TIMEBASE null window. */
+      if (detected && first_tick >= eqr_m.tick && first_tick <= eqr_m.tick + 2) free_outcome(index, first_tick);
 
       /* Windows the jump retires are null in the queue only from the second cycle after the jump, so the
          head leaves then and a MEASURE stalled on the full queue in that cycle never gets an entry */

@@ -2577,9 +2577,10 @@ static void test_window_inside_jumped(void) {
         "window W is a COLLISION null window");
 }
 
-/* With DELAY 0, a MEASURE in the jump cycle J arms window V with its first sample in J + 2 and one in
-   J + 1 arms window N with its first sample in J + 3. V either opens flagged TIMEBASE or retires as a
-   TIMEBASE null window, so its null record comes with the opened form as an alternative. N is null. */
+/* With DELAY 0, a MEASURE in J - 1 arms window V with its first sample in J + 1, and one in the jump cycle J
+   arms window N with its first sample in J + 2. V was armed before the jump, so it either opens flagged
+   TIMEBASE or retires as a TIMEBASE null window, and its null record comes with the opened form as an
+   alternative. N was armed in the jump cycle, so it is a TIMEBASE null window without an opened form. */
 #define FREE_SHIFT 1000
 
 static void test_free_outcome(void) {
@@ -2589,8 +2590,8 @@ static void test_free_outcome(void) {
   apb(1, EQR_DELAY, 0, NULL);
   apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
   run(10);
-  uint64_t program[] = {setref_now(0), waituntil(10), measure_at(13 + FREE_SHIFT, 0, 0, 32),
-                        measure_at(14 + FREE_SHIFT, 0, 1, 32), waituntil(1000), op_word(EQR_OP_HALT)};
+  uint64_t program[] = {setref_now(0), waituntil(9), measure_at(12 + FREE_SHIFT, 0, 0, 32),
+                        measure_at(13 + FREE_SHIFT, 0, 1, 32), waituntil(1000), op_word(EQR_OP_HALT)};
   load_words(program, 6);
   int64_t start_ts = start_program(0);
   run((int)(start_ts + 14 - bench_ts));
@@ -2615,13 +2616,14 @@ static void test_free_outcome(void) {
   check(alternative && ((alt0 >> 28) & 0x7FF) == FLAG_TIMEBASE && ((alt0 >> 39) & 0x1FF) == 31 &&
             (alt_mask & (0x1FFull << 39)) && !(alt_mask & (3ull << 24)),
         "window V also accepted opened, flagged TIMEBASE, with state and IQ not compared");
-  check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 28) & 0x7FF) == FLAG_TIMEBASE, "window N null");
-  check(!eqr_model_record_alternative(&alt0, &alt_mask), "window N has no alternative");
+  check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 28) & 0x7FF) == FLAG_TIMEBASE && beat1 == 0,
+        "window N null");
+  check(!eqr_model_record_alternative(&alt0, &alt_mask), "window N, armed in the jump cycle, has no alternative");
 }
 
-/* The same window V behind window A of MAX_WINDOW cycles, which opens before the jump and runs on across it.
-   V was not judged against A on the new timebase, but its first sample comes while A is still open, so it
-   cannot open and has no opened form. */
+/* Window V armed in J - 1 with its first sample in J + 2, behind window A of MAX_WINDOW cycles, which opens
+   before the jump and runs on across it. V's first sample comes while A is still open, so it cannot open and
+   has no opened form. */
 static void test_free_outcome_behind_open(void) {
   printf("windows: no opened form for a window whose first sample comes while a window from before a jump is open\n");
   start_from_reset();
@@ -2631,7 +2633,7 @@ static void test_free_outcome_behind_open(void) {
   run(10);
   uint64_t program[] = {setref_now(0),
                         measure_at(4, 0, 2, MAX_WINDOW),
-                        waituntil(10),
+                        waituntil(9),
                         measure_at(13 + FREE_SHIFT, 0, 0, 32),
                         measure_at(14 + FREE_SHIFT, 0, 1, 32),
                         waituntil(1000),
@@ -2657,6 +2659,57 @@ static void test_free_outcome_behind_open(void) {
   check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 28) & 0x7FF) == FLAG_TIMEBASE, "window N null");
 }
 
+/* A host stop in J - 1, J or J + 1 around a backward jump in J. Window A is armed before the jump, B in J and C
+   in J + 1, each while the program still runs. A stop in J - 1 makes A null in J + 1, before the jump retires
+   the queue in J + 2, so A keeps ABORTED. From J on, the stop's discard reaches the queue in J + 2 or later,
+   so every window it discards is a TIMEBASE null window. The stop aborts nothing, so ABORTED stays 0. */
+#define STOP_JUMP_BACK 1000
+
+static void test_stop_at_jump(void) {
+  printf("windows: host stop around a timebase jump\n");
+  for (int lag = -1; lag <= 1; lag++) {
+    start_from_reset();
+    load_calibration(0);
+    apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+    run(10);
+    uint64_t program[] = {setref_now(0),        measure_at(300, 0, 0, 32), waituntil(9),
+                          measure_at(400, 0, 1, 32), measure_at(500, 0, 2, 32), EQR_F_OP(EQR_OP_JUMP) | EQR_F_TARGET(5)};
+    load_words(program, 6);
+    int64_t start_ts = start_program(0);
+
+    /* Run up to the stop or the jump, whichever comes first */
+    run((int)(start_ts + 12 + (lag < 0 ? lag : 0) - (bench_ts - 1)));
+    if (lag < 0) apb(1, EQR_CTRL, EQR_CTRL_STOP, NULL);
+    bench_ts -= STOP_JUMP_BACK;
+    if (lag > 0) run(1);
+    if (lag >= 0) apb(1, EQR_CTRL, EQR_CTRL_STOP, NULL);
+    run(20);
+
+    char text[120];
+    uint32_t status = read_status();
+    snprintf(text, sizeof text, "stop in J%+d: program stopped, STATUS 0x%05x", lag, status);
+    check((status & 3) == EQR_STATE_STOPPED, text);
+    snprintf(text, sizeof text, "stop in J%+d: ABORTED counter 0", lag);
+    check_value(read_at(bench_ts, EQR_ERR(EQR_ERR_ABORTED)), 0, text);
+    run(40);
+
+    int armed = lag + 2;
+    for (int index = 0; index < 3; index++) {
+      uint64_t beat0, beat1, mask0;
+      int present = next_record(&beat0, &beat1, &mask0);
+      unsigned cause = lag < 0 ? FLAG_ABORTED : FLAG_TIMEBASE;
+      snprintf(text, sizeof text, "stop in J%+d: window %c %s", lag, 'A' + index,
+               index < armed ? (lag < 0 ? "ABORTED" : "TIMEBASE") : "never armed");
+      if (index < armed)
+        check(present && ((beat0 >> 8) & 0xFFFF) == (unsigned)index && ((beat0 >> 28) & 0x7FF) == cause &&
+                  beat1 == 0,
+              text);
+      else
+        check(!present, text);
+    }
+  }
+}
+
 /* ERROR is left open after the free outcome of a window at a jump, so irq_o is predicted only while ERROR
    is disabled */
 static void test_irq_with_error_open(void) {
@@ -2666,8 +2719,8 @@ static void test_irq_with_error_open(void) {
   apb(1, EQR_DELAY, 0, NULL);
   apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
   run(10);
-  uint64_t program[] = {setref_now(0), waituntil(10), measure_at(13 + FREE_SHIFT, 0, 0, 32), waituntil(1000),
-                        op_word(EQR_OP_HALT)};
+  uint64_t program[] = {setref_now(0), waituntil(9), measure_at(12 + FREE_SHIFT, 0, 0, 32),
+                        waituntil(4 * FREE_SHIFT), op_word(EQR_OP_HALT)};
   load_words(program, 5);
   apb(1, EQR_IRQ_ENABLE, EQR_IRQ_HALT, NULL);
   int64_t start_ts = start_program(0);
@@ -2799,6 +2852,7 @@ int main(void) {
   test_window_inside_jumped();
   test_free_outcome();
   test_free_outcome_behind_open();
+  test_stop_at_jump();
   test_irq_with_error_open();
   test_status_running_mask();
   test_bus_around_start();
