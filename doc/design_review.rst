@@ -897,11 +897,12 @@ and armed on both sides of it, a discard and a jump together, COLLISION windows
 behind other windows, unaligned accesses to each region (during a swap, while
 running and in the first cycle after reset) and reads with any ``pstrb``. The
 unaligned address rule held in each case. One high, two medium and four low
-faults were found. The specification has not been changed for them, so the Fix
-column gives the change proposed. The scenarios written for these rules
+faults were found. The Fix column gives the change proposed, which the
+specification has since taken up. The scenarios written for the earlier rules
 (``tb:jump_queued_inside_open``, ``tb:jump_arm_inside_open``,
 ``tb:jump_inside_open`` and ``tb:bus_error_response``) were neither read nor
-run in this review, so no row names a test.
+run in this review. The last column names the scenarios written afterwards from
+the changed rules, once they passed.
 
 In the cases below, D is the cable delay in whole cycles, d the delay in
 samples, J the jump cycle and W0 a window from before the jump.
@@ -930,7 +931,7 @@ samples, J the jump cycle and W0 a window from before the jump.
      - high
      - A window is never judged against a window armed before the last
        timebase jump.
-     - none yet
+     - ``tb:null_rule_jump_forget``
    * - W2
      - W0 is still open in cycle J + 4. (a) A MEASURE in J with its trigger at
        ``now + 2``, D = 0, d = 0 and offset 0 has its first sample in J + 2,
@@ -948,7 +949,7 @@ samples, J the jump cycle and W0 a window from before the jump.
      - The COLLISION judged at the first sample applies only to a window that
        is not null in that cycle, and a discard or a retirement in that cycle
        comes first.
-     - none yet
+     - ``tb:null_rule_jump_open``, ``tb:jump_window_free``
    * - W3
      - A window armed after a jump has its first sample in lane 1 of the
        cycle in which W0 has its last sample, in lane 0. Counted in cycles,
@@ -958,7 +959,7 @@ samples, J the jump cycle and W0 a window from before the jump.
      - low
      - The rule counts samples in the order they are on the ADC port. The
        following sentence names W0 instead of "that window".
-     - none yet
+     - ``tb:null_rule_jump_open``, ``tb:jump_arm_inside_open``
    * - W4
      - With D = 0, MEASURE A arms a 32-cycle window with its first sample in
        cycle 1000, and MEASURE B then arms one with its first sample in cycle
@@ -971,7 +972,7 @@ samples, J the jump cycle and W0 a window from before the jump.
      - low
      - A window whose cycle F + 1 has passed while a window armed ahead of it
        is queued leaves in the first cycle in which it is at the head.
-     - none yet
+     - ``tb:null_rule_collision_head``
    * - W5
      - A host stop takes effect in cycle J - 1 with four windows queued, so
        they become ABORTED null windows in J + 1 and leave in J + 1 to J + 4.
@@ -983,7 +984,8 @@ samples, J the jump cycle and W0 a window from before the jump.
      - low
      - A window that is already null keeps its cause at a jump, as a
        COLLISION window does.
-     - none yet
+     - ``tb:null_rule_stop_jump``. A window armed in the cycle in which
+       the stop takes effect, J - 1, fails (``tb:null_rule_stop_arm_jump``)
    * - W6
      - A host stop discards the trigger of a window judged COLLISION at its
        MEASURE. Abort and stop makes every window whose trigger is discarded
@@ -991,7 +993,8 @@ samples, J the jump cycle and W0 a window from before the jump.
        windows keeps its COLLISION cause.
      - low
      - Abort and stop names the COLLISION exception.
-     - none yet
+     - ``tb:null_rule_stop_collision``, ``tb:collision_discard_stop``,
+       ``tb:collision_discard_order``
    * - W7
      - A read of ID at 0x0000 has ``pstrb`` 0, as the APB protocol requires of
        a read. Registers says that reads ignore ``pstrb``, so it returns

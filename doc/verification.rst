@@ -596,9 +596,11 @@ on record order, counters or program outcome.
      - With DELAY 0, a window whose first sample is in the jump cycle or one
        of the two cycles after it, armed 3 to 0 cycles before the jump, and
        two windows starting 3 cycles after it. Either outcome is accepted for
-       the first four, and every tone of a window must take the same one.
-       The scenario prints which outcome the design took. A WAIT on the
-       window takes the flagged path in both
+       the first three, which were armed before the jump, and every tone of a
+       window must take the same one. The window armed in the jump cycle and
+       the last two must be TIMEBASE null windows. The scenario prints which
+       outcome the design took. A WAIT on the window takes the flagged path
+       in both
    * - ``jump_inside_open``
      - A timebase jump from 2 cycles before to 2 cycles after the first and
        the last ADC cycle of a window A whose first sample is on lane 1, 2 or
@@ -635,6 +637,49 @@ on record order, counters or program outcome.
        interface specification, section Null windows, gives. A's readout trigger on its stamp
        confirms the stamps that place the jump, and a restarted program's
        WAITs on B, C and A must all take the flagged path
+   * - ``null_rule_jump_forget``
+     - A real window W0 runs before a backward jump of 1,000,000 cycles.
+       Window X is armed by a MEASURE in J + 1 of a program that runs across
+       the jump and must be a TIMEBASE null window, or it is armed after the
+       jump by a restarted program and discarded by a host stop, and must be
+       ABORTED. A program started afterwards arms Y1, Y2 right behind it and
+       Y3 inside Y2. No window is judged against W0, so Y1 and Y2 must open
+       and only Y3 is a COLLISION null window. WAITs on X and Y1 to Y3 with a
+       TRIG at RTIME + 3 check when each result reaches the result slots
+   * - ``null_rule_jump_open``
+     - A 64-cycle window W0 open across a forward jump. A MEASURE in J, J + 1
+       or J + 2 of a program that runs across the jump arms X with its first
+       sample two cycles later, inside W0, and once with nothing open. X
+       must be a TIMEBASE null window, never COLLISION. With the program
+       halted at the jump and its START write completing in J + 1, a MEASURE
+       in J + 4 arms W inside W0, on W0's last sample (lane 1 of its last
+       ADC cycle) or on the sample after it. W must be a COLLISION null window
+       whose result reaches the slots in F + 2 in the first two runs and must
+       open right behind W0 in the third
+   * - ``null_rule_collision_head``
+     - Window B is judged COLLISION against window A armed ahead of it, with
+       A's first sample in lane 2 of cycle 1000 and B's in cycle 500, in lane
+       3 of cycle 999 or in lane 1 of cycle 1000. B's null result must reach
+       the slots 2 cycles after A leaves the window queue in the first two
+       runs, and 1 cycle after it in the third, where both first samples are
+       in one ADC cycle. A window C after A opens
+   * - ``null_rule_stop_jump``
+     - A host stop taking effect from J - 3 to J + 1 around a backward jump
+       in J, with four windows queued, some armed in the stop cycle before J
+       or in J and J + 1. The windows must be ABORTED when the stop takes
+       effect before J and TIMEBASE otherwise, the ABORTED counter must not
+       move and the program must read STOPPED
+   * - ``null_rule_stop_arm_jump``
+     - The same with the stop taking effect in J - 1, in the cycle of a
+       MEASURE. The window of that MEASURE must be ABORTED, because the stop
+       makes it null in J + 1, before the jump's discard in J + 2
+   * - ``null_rule_stop_collision``
+     - A host stop discards the trigger of a window C judged COLLISION at its
+       MEASURE, inside a discarded window A or inside a real window H whose
+       trigger has left, with a cable delay of 150 cycles. C must keep
+       COLLISION and leave the window queue in the first cycle in which it is
+       at the head after H leaves, and WAITs with a TRIG at RTIME + 3 check
+       when the null results of A and C reach the slots
    * - ``bus_around_start``
      - A NEXT_SHOT write, a program write and a program read with their
        access phases 2 to 6 cycles after a START write, whose program is a

@@ -2672,8 +2672,12 @@ static void test_stop_at_jump(void) {
     load_calibration(0);
     apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
     run(10);
-    uint64_t program[] = {setref_now(0),        measure_at(300, 0, 0, 32), waituntil(9),
-                          measure_at(400, 0, 1, 32), measure_at(500, 0, 2, 32), EQR_F_OP(EQR_OP_JUMP) | EQR_F_TARGET(5)};
+    uint64_t program[] = {setref_now(0),
+                          measure_at(300, 0, 0, 32),
+                          waituntil(9),
+                          measure_at(400, 0, 1, 32),
+                          measure_at(500, 0, 2, 32),
+                          EQR_F_OP(EQR_OP_JUMP) | EQR_F_TARGET(5)};
     load_words(program, 6);
     int64_t start_ts = start_program(0);
 

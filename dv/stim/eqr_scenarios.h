@@ -85,6 +85,7 @@ struct eqr_stim_trigger_seen {
 /* Feedline model control, used by the scenarios */
 void eqr_stim_open(const struct eqr_stim_config *config, uint64_t seed);
 void eqr_stim_jump(int64_t ts);
+void eqr_stim_jump_after(int64_t ts, int cycles);
 int eqr_stim_latencies(int *values, int capacity);
 void eqr_stim_counts(int *shots, int *saturated, int *gapped, int *decayed);
 int eqr_stim_shot_count(void);

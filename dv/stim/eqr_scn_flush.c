@@ -2221,6 +2221,622 @@ static void finish_jump_queued_inside_open(void) {
   }
 }
 
+/* Null window causes around jumps and discards. Each run first sets the timebase to its own mark, so that its
+   stamps are known, and counts host cycles from the TREF of its first program. Each WAIT on a window is
+   followed by a TRIG at RTIME + 3, so a null result that comes while its WAIT runs shows the cycle in which
+   its window left the queue. Expected causes and cycles are worked out below from the interface
+   specification. */
+#define RULE_BASE 0xA0000000LL
+#define RULE_STRIDE 0x00400000LL
+#define RULE_SETTLE 10
+#define RULE_FOLLOW_PC 16
+#define RULE_RESTART_PC 32
+#define RULE_TIMEOUT 4000
+#define RULE_HOLD 0xFFFFFu
+#define RULE_HALT_LIMIT 12000
+#define RULE_WINDOWS 6
+#define RULE_RUNS 8
+#define RULE_WORDS 24
+#define RULE_SHORT 32
+#define RULE_LONG 64
+#define RULE_LONG_BACK 1000000LL
+#define RULE_SHORT_FORWARD 64LL
+#define RULE_FAR_BACK 0x100000LL
+
+struct rule_window {
+  const char *role;
+  int kind;
+  int length;
+  int64_t result;
+  unsigned shot;
+};
+
+struct rule_run {
+  char line[200];
+  int mask;
+  int64_t tref;
+  int jump;
+  int64_t jump_to;
+  int count;
+  struct rule_window window[RULE_WINDOWS];
+  int waits;
+  int waited[RULE_WINDOWS];
+  int64_t marker[RULE_WINDOWS];
+};
+
+static struct rule_run rule_runs[RULE_RUNS];
+static int rule_run_count;
+static int rule_delay;
+static int rule_samples;
+
+static void rule_setup(int delay, int samples) {
+  load_calibration_delay(delay, samples);
+  rule_delay = delay;
+  rule_samples = samples;
+  rule_run_count = 0;
+}
+
+static struct rule_run *rule_open(void) {
+  if (rule_run_count >= RULE_RUNS) {
+    fprintf(stderr, "flush: too many null rule runs\n");
+    exit(1);
+  }
+  struct rule_run *run = &rule_runs[rule_run_count++];
+  memset(run, 0, sizeof *run);
+  run->mask = mask_variant(rule_run_count);
+  run->jump = -1;
+  return run;
+}
+
+/* Windows are added in the order their MEASUREs execute, which is the order of their shot ids */
+static int rule_add(struct rule_run *run, const char *role, int kind, int length) {
+  struct rule_window *window = &run->window[run->count];
+  window->role = role;
+  window->kind = kind;
+  window->length = length;
+  window->result = -1;
+  window->shot = next_shot++ & 0xFFFF;
+  if (kind == KIND_COLLISION) collisions++;
+  return run->count++;
+}
+
+static int64_t rule_first_sample(int64_t trigger, int offset) {
+  return 4 * (trigger + rule_delay) + offset + rule_samples;
+}
+
+/* Cycle in which the results of a window that opens reach the slots */
+static int64_t rule_opened_result(int64_t trigger, int offset, int length) {
+  return ((rule_first_sample(trigger, offset) + 4 * (int64_t)length - 1) >> 2) + RESULT_DELAY;
+}
+
+static int64_t rule_stamp(const struct rule_run *run, int64_t cycle) {
+  if (run->jump >= 0 && cycle >= run->jump) return run->jump_to + cycle - run->jump;
+  return run->tref + cycle;
+}
+
+static int rule_code(int number, int index) { return 0x80 | ((number * RULE_WINDOWS + index) & 0x7F); }
+
+/* WAIT on one window and a marker at RTIME + 3. The WAIT starts in *start and completes when the results are
+   in the slots, RTIME is at least 4 cycles after its start, and the next WAIT starts 2 cycles after it
+   completes. */
+static void rule_wait(struct rule_run *run, uint64_t *words, int *count, int index, int reg, int fail,
+                      int64_t *start) {
+  const struct rule_window *window = &run->window[index];
+  if (window->result < 0) {
+    fprintf(stderr, "flush: null rule run %d waits on %s before its result is known\n", rule_run_count - 1,
+            window->role);
+    exit(1);
+  }
+  words[(*count)++] = ins_wait(reg, run->mask, RULE_TIMEOUT, fail);
+  words[(*count)++] = ins_trig(BASE_RTIME, 3, MARKER_CHANNEL, rule_code(rule_run_count - 1, index), 0);
+  int64_t done = window->result > *start ? window->result : *start;
+  int64_t rtime = done > *start + 4 ? done : *start + 4;
+  run->waited[run->waits] = index;
+  run->marker[run->waits++] = rtime + 3;
+  *start = done + 2;
+}
+
+static void rule_end(uint64_t *words, int *count) {
+  words[(*count)++] = ins_halt();
+  words[(*count)++] = ins_irq(FAIL_CODE);
+  words[(*count)++] = ins_halt();
+}
+
+/* Load the programs, set the mark and start the first program, whose TREF is host cycle 0 */
+static void rule_start(struct rule_run *run, const uint64_t *first, int first_count, const uint64_t *follow,
+                       int follow_count, const uint64_t *restart, int restart_count) {
+  int number = rule_run_count - 1;
+  note(run->line);
+  load_program(first, first_count);
+  for (int index = 0; index < follow_count; index++) write_word(EQR_PROG(RULE_FOLLOW_PC + index), follow[index]);
+  for (int index = 0; index < restart_count; index++) write_word(EQR_PROG(RULE_RESTART_PC + index), restart[index]);
+  int64_t mark = RULE_BASE + RULE_STRIDE * number;
+  jump_timebase((uint32_t)mark);
+  jumps_made++;
+  idle(RULE_SETTLE);
+  run->tref = mark + RULE_SETTLE + 4;
+  write_reg(EQR_START_PC, 0);
+  write_reg(EQR_CTRL, EQR_CTRL_START);
+  host = 0;
+}
+
+static void rule_jump(struct rule_run *run, int cycle, int64_t stamp) {
+  run->jump = cycle;
+  run->jump_to = stamp;
+  jumps_made++;
+}
+
+/* STATUS shows the run from the second cycle after the START write, so wait before polling */
+static void rule_close(void) {
+  idle(4);
+  wait_halt(RULE_HALT_LIMIT, EQR_STATE_HALTED);
+  drain(30000);
+}
+
+static void rule_counters(void) {
+  expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
+  expect_reg(EQR_ERR(EQR_ERR_COLLISION), (uint32_t)collisions, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_ABORTED), (uint32_t)aborts, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_TIMEBASE), (uint32_t)jumps_made, 0xFFFFFFFFu);
+  expect_reg(EQR_NEXT_SHOT, next_shot & 0xFFFFu, 0xFFFFFFFFu);
+  int records = 0;
+  for (int number = 0; number < rule_run_count; number++)
+    records += rule_runs[number].count * popcount(rule_runs[number].mask);
+  expected_records = records;
+}
+
+static void finish_null_rules(void) {
+  for (int number = 0; number < rule_run_count; number++) {
+    const struct rule_run *run = &rule_runs[number];
+    for (int index = 0; index < run->count; index++) {
+      const struct rule_window *window = &run->window[index];
+      struct window_plan copy;
+      memset(&copy, 0, sizeof copy);
+      copy.shot = window->shot;
+      copy.mask = run->mask;
+      copy.kind = window->kind;
+      copy.length = window->length;
+      check_window(number, window->role, &copy);
+    }
+    for (int wait = 0; wait < run->waits; wait++) {
+      int index = run->waited[wait];
+      int64_t seen = -1;
+      int markers = seen_triggers_on(MARKER_CHANNEL, rule_code(number, index), &seen);
+      int64_t expected = rule_stamp(run, run->marker[wait]);
+      checkf(markers == 1 && seen == expected, "run %d: marker of the WAIT on %s at ts %lld (%d seen), expected %lld",
+             number, run->window[index].role, (long long)seen, markers, (long long)expected);
+    }
+  }
+}
+
+/* Window W0 runs to its end before a backward jump of 1,000,000 cycles in J. In the first run the program
+   runs across the jump and a MEASURE in J + 1 arms X, which the jump retires as a TIMEBASE null window. In
+   the second the program is halted at the jump, is started again to arm X, and a host stop discards X. A
+   restarted program then arms Y1, Y2 right behind it, and Y3 inside Y2. No window is judged against W0,
+   so Y1 and Y2 open and only Y3 is a COLLISION null window. */
+#define FORGET_JUMP 100
+#define FORGET_W0_T 10
+#define FORGET_X_T 300
+#define FORGET_Y1_T 20
+#define FORGET_Y2_T 52
+#define FORGET_Y3_T 60
+
+static void forget_restart(struct rule_run *run, uint64_t *words, int *count, int x, int restart) {
+  int first = restart + 1;
+  int y1 = rule_add(run, "Y1", KIND_REAL, RULE_SHORT);
+  int y2 = rule_add(run, "Y2", KIND_REAL, RULE_SHORT);
+  int y3 = rule_add(run, "Y3", KIND_COLLISION, RULE_SHORT);
+  run->window[y1].result = rule_opened_result(first + FORGET_Y1_T, 0, RULE_SHORT);
+  run->window[y2].result = rule_opened_result(first + FORGET_Y2_T, 0, RULE_SHORT);
+
+  /* Y3 leaves in F + 1, as Y2 ahead of it has opened by then */
+  run->window[y3].result = (rule_first_sample(first + FORGET_Y3_T, 0) >> 2) + 2;
+  words[(*count)++] = ins_measure(BASE_TREF, FORGET_Y1_T, 0, 2, run->mask, RULE_SHORT);
+  words[(*count)++] = ins_measure(BASE_TREF, FORGET_Y2_T, 0, 3, run->mask, RULE_SHORT);
+  words[(*count)++] = ins_measure(BASE_TREF, FORGET_Y3_T, 0, 4, run->mask, RULE_SHORT);
+  words[(*count)++] = ins_set(1, (int)run->window[x].shot);
+  int fail = RULE_RESTART_PC + *count + 8 + 1;
+  int64_t start = restart + 3 + 4;
+  rule_wait(run, words, count, y3, 4, fail, &start);
+  rule_wait(run, words, count, x, 1, fail, &start);
+  rule_wait(run, words, count, y1, 2, fail, &start);
+  rule_wait(run, words, count, y2, 3, fail, &start);
+  rule_end(words, count);
+}
+
+static void build_null_rule_jump_forget(void) {
+  rule_setup(0, 0);
+  for (int stopped = 0; stopped <= 1; stopped++) {
+    struct rule_run *run = rule_open();
+    snprintf(run->line, sizeof run->line, "run %d: jump back by %lld after W0, X %s, then Y1 to Y3", rule_run_count - 1,
+             RULE_LONG_BACK, stopped ? "armed after it and discarded by a stop" : "armed in J + 1");
+    uint64_t first[RULE_WORDS], follow[RULE_WORDS], restart[RULE_WORDS];
+    int first_count = 0, follow_count = 0, restart_count = 0;
+
+    /* Arm W0 and wait on it from cycle 3 */
+    int w0 = rule_add(run, "W0", KIND_REAL, RULE_SHORT);
+    run->window[w0].result = rule_opened_result(FORGET_W0_T, 0, RULE_SHORT);
+    first[first_count++] = ins_measure(BASE_TREF, FORGET_W0_T, 0, 0, run->mask, RULE_SHORT);
+    int64_t start = 3;
+    int fail = stopped ? 4 : 8;
+    rule_wait(run, first, &first_count, w0, 0, fail, &start);
+
+    int x;
+    int restart_at;
+    if (!stopped) {
+      /* Arm X in J + 1 and loop until the TIMEBASE abort in J + 2 */
+      first[first_count++] = ins_waituntil(FORGET_JUMP - 2);
+      first[first_count++] = ins_set(FILLER_REG, 1);
+      first[first_count++] = ins_set(FILLER_REG, 2);
+      x = rule_add(run, "X", KIND_TIMEBASE, RULE_SHORT);
+      first[first_count++] = ins_measure(BASE_TREF, FORGET_X_T, 0, 1, run->mask, RULE_SHORT);
+      first[first_count] = ins_jump(first_count);
+      first_count++;
+      first[first_count++] = ins_irq(FAIL_CODE);
+      first[first_count++] = ins_halt();
+      aborts++;
+
+      /* X is null from the discard in J + 2 and leaves 3 cycles after its MEASURE */
+      run->window[x].result = FORGET_JUMP + 1 + 3 + 1;
+      restart_at = FORGET_JUMP + 7;
+    } else {
+      rule_end(first, &first_count);
+
+      /* X is armed by a program started after the jump and discarded by a stop in J + 20 */
+      x = rule_add(run, "X", KIND_ABORTED, RULE_SHORT);
+      follow[follow_count++] = ins_measure(BASE_TREF, FORGET_X_T, 0, 1, run->mask, RULE_SHORT);
+      follow[follow_count++] = ins_waituntil(RULE_HOLD);
+      follow[follow_count++] = ins_halt();
+      run->window[x].result = FORGET_JUMP + 20 + 2 + 1;
+      restart_at = FORGET_JUMP + 25;
+    }
+    forget_restart(run, restart, &restart_count, x, restart_at);
+    rule_start(run, first, first_count, follow, follow_count, restart, restart_count);
+
+    /* Jump back, and restart once the program has stopped */
+    host_write(EQR_START_PC, stopped ? RULE_FOLLOW_PC : RULE_RESTART_PC);
+    host_until(FORGET_JUMP);
+    rule_jump(run, FORGET_JUMP, run->tref + FORGET_JUMP - RULE_LONG_BACK);
+    jump_timebase((uint32_t)run->jump_to);
+    if (!stopped) {
+      host_until(FORGET_JUMP + 3);
+      expect_state(EQR_STATE_ABORTED, EQR_ABORT_TIMEBASE);
+      host += 2;
+    } else {
+      host_until(FORGET_JUMP + 3);
+      host_write(EQR_CTRL, EQR_CTRL_START);
+      host_write(EQR_START_PC, RULE_RESTART_PC);
+      host_until(FORGET_JUMP + 18);
+      host_write(EQR_CTRL, EQR_CTRL_STOP);
+      host_until(FORGET_JUMP + 22);
+      expect_state(EQR_STATE_STOPPED, EQR_ABORT_NONE);
+      host += 2;
+    }
+    host_until(restart_at - 1);
+    host_write(EQR_CTRL, EQR_CTRL_START);
+    rule_close();
+  }
+  rule_counters();
+}
+
+/* Window W0 of 64 cycles opens in cycle 10 with its last sample in lane 1 of cycle 74, and the timestamp
+   jumps forward by 64 in J. In the first runs the program runs across the jump and one MEASURE in J, J + 1
+   or J + 2 arms X with its first sample 2 cycles later, inside W0. X is a TIMEBASE null window and leaves 3
+   cycles after its MEASURE. The last of them has no W0, so nothing is open when X's first sample comes.
+   In the other runs the program is halted at J = 20, its START write completes in J + 1, and a MEASURE in
+   J + 4 arms W with its first sample inside W0, on W0's last sample or on the sample after it. W is a
+   COLLISION null window in the first two, leaving in F + 1, and opens right behind W0 in the third. V is
+   armed after W, clear of both. */
+#define OPEN_W0_T 10
+#define OPEN_W0_OFFSET 2
+#define OPEN_RUNNING_JUMP 30
+#define OPEN_HALTED_JUMP 20
+#define OPEN_INSIDE 40
+#define OPEN_V_CYCLE 110
+
+static void build_null_rule_jump_open(void) {
+  rule_setup(0, 0);
+  int64_t w0_last = (4 * OPEN_W0_T + OPEN_W0_OFFSET + 4 * RULE_LONG - 1);
+
+  /* MEASUREs from the jump cycle to the discard cycle */
+  for (int item = 0; item <= 3; item++) {
+    int lag = item < 3 ? item : 0;
+    int with_w0 = item < 3;
+    int jump = OPEN_RUNNING_JUMP;
+    struct rule_run *run = rule_open();
+    snprintf(run->line, sizeof run->line, "run %d: MEASURE in J%+d with its first sample in J%+d, %s",
+             rule_run_count - 1, lag, lag + 2, with_w0 ? "inside W0 open across the jump" : "nothing open");
+    uint64_t first[RULE_WORDS], restart[RULE_WORDS];
+    int first_count = 0, restart_count = 0;
+    int w0 = -1;
+    if (with_w0) {
+      w0 = rule_add(run, "W0", KIND_TIMED, RULE_LONG);
+      run->window[w0].result = rule_opened_result(OPEN_W0_T, OPEN_W0_OFFSET, RULE_LONG);
+      first[first_count++] = ins_measure(BASE_TREF, OPEN_W0_T, OPEN_W0_OFFSET, 0, run->mask, RULE_LONG);
+    }
+    first[first_count++] = ins_waituntil((uint32_t)(jump - 3));
+    for (int filler = 0; filler < lag + 2; filler++) first[first_count++] = ins_set(FILLER_REG, filler);
+    int x = rule_add(run, "X", KIND_TIMEBASE, RULE_SHORT);
+    run->window[x].result = jump + lag + 3 + 1;
+    uint32_t x_time = (uint32_t)(jump + lag + 2 + RULE_SHORT_FORWARD);
+    first[first_count++] = ins_measure(BASE_TREF, x_time, 0, 1, run->mask, RULE_SHORT);
+    first[first_count] = ins_jump(first_count);
+    first_count++;
+    aborts++;
+
+    /* Restart in J + 6 and wait on X, then on W0 */
+    int restart_at = jump + 6;
+    int64_t start = restart_at + 3;
+    if (with_w0) {
+      restart[restart_count++] = ins_set(0, (int)run->window[w0].shot);
+      start++;
+    }
+    restart[restart_count++] = ins_set(1, (int)run->window[x].shot);
+    start++;
+    int fail = RULE_RESTART_PC + restart_count + 2 * (with_w0 ? 2 : 1) + 1;
+    rule_wait(run, restart, &restart_count, x, 1, fail, &start);
+    if (with_w0) rule_wait(run, restart, &restart_count, w0, 0, fail, &start);
+    rule_end(restart, &restart_count);
+
+    rule_start(run, first, first_count, 0, 0, restart, restart_count);
+    host_write(EQR_START_PC, RULE_RESTART_PC);
+    host_until(jump);
+    rule_jump(run, jump, run->tref + jump + RULE_SHORT_FORWARD);
+    jump_timebase((uint32_t)run->jump_to);
+    host_until(jump + 3);
+    expect_state(EQR_STATE_ABORTED, EQR_ABORT_TIMEBASE);
+    host += 2;
+    host_until(restart_at - 1);
+    host_write(EQR_CTRL, EQR_CTRL_START);
+    rule_close();
+  }
+
+  /* MEASUREs after the discard cycle of a jump that found the program halted */
+  static const char *const places[3] = {"inside W0", "on W0's last sample", "on the sample after W0's last"};
+  for (int place = 0; place < 3; place++) {
+    int jump = OPEN_HALTED_JUMP;
+    struct rule_run *run = rule_open();
+    snprintf(run->line, sizeof run->line, "run %d: program halted at the jump, W armed in J + 4 %s",
+             rule_run_count - 1, places[place]);
+    uint64_t first[RULE_WORDS], restart[RULE_WORDS];
+    int first_count = 0, restart_count = 0;
+    int w0 = rule_add(run, "W0", KIND_TIMED, RULE_LONG);
+    run->window[w0].result = rule_opened_result(OPEN_W0_T, OPEN_W0_OFFSET, RULE_LONG);
+    first[first_count++] = ins_measure(BASE_TREF, OPEN_W0_T, OPEN_W0_OFFSET, 0, run->mask, RULE_LONG);
+    first[first_count++] = ins_halt();
+
+    /* The restarted program's TREF is the stamp of J + 2 */
+    int restart_at = jump + 1;
+    int tref = restart_at + 1;
+    int64_t sample = place == 0 ? 4 * OPEN_INSIDE : w0_last + (place == 2);
+    int w_cycle = (int)(sample >> 2);
+    int w_offset = (int)(sample & 3);
+    int w = rule_add(run, "W", place < 2 ? KIND_COLLISION : KIND_REAL, RULE_SHORT);
+    run->window[w].result =
+        place < 2 ? w_cycle + 2 : rule_opened_result(w_cycle, w_offset, RULE_SHORT);
+    int v = rule_add(run, "V", KIND_REAL, RULE_SHORT);
+    run->window[v].result = rule_opened_result(OPEN_V_CYCLE, 0, RULE_SHORT);
+    restart[restart_count++] = ins_measure(BASE_TREF, (uint32_t)(w_cycle - tref), w_offset, 1, run->mask, RULE_SHORT);
+    restart[restart_count++] = ins_measure(BASE_TREF, (uint32_t)(OPEN_V_CYCLE - tref), 0, 2, run->mask, RULE_SHORT);
+    restart[restart_count++] = ins_set(0, (int)run->window[w0].shot);
+    int64_t start = restart_at + 3 + 3;
+    int fail = RULE_RESTART_PC + restart_count + 6 + 1;
+    rule_wait(run, restart, &restart_count, w, 1, fail, &start);
+    rule_wait(run, restart, &restart_count, w0, 0, fail, &start);
+    rule_wait(run, restart, &restart_count, v, 2, fail, &start);
+    rule_end(restart, &restart_count);
+
+    rule_start(run, first, first_count, 0, 0, restart, restart_count);
+    host_write(EQR_START_PC, RULE_RESTART_PC);
+    host_until(jump);
+    rule_jump(run, jump, run->tref + jump + RULE_SHORT_FORWARD);
+    jump_timebase((uint32_t)run->jump_to);
+    host_write(EQR_CTRL, EQR_CTRL_START);
+    rule_close();
+  }
+  rule_counters();
+}
+
+/* Window B is judged COLLISION at its MEASURE against window A armed ahead of it, whose first sample is
+   later. The cable delay is 2 samples, so A's readout at 1000 puts its first sample in lane 2 of cycle
+   1000. B starts in cycle 500, or in lane 3 of cycle 999, so that its F + 1 comes while A is queued. It
+   leaves in the cycle after A leaves. In the third run B starts in lane 1 of cycle 1000, so the two leave
+   together when A opens. C opens after A. */
+#define HEAD_SAMPLES 2
+#define HEAD_A_T 1000
+#define HEAD_C_T 1100
+
+struct head_case {
+  int b_t;
+  int b_offset;
+};
+
+static const struct head_case head_cases[3] = {{500, 0}, {999, 1}, {999, 3}};
+
+static void build_null_rule_collision_head(void) {
+  rule_setup(0, HEAD_SAMPLES);
+  for (int item = 0; item < 3; item++) {
+    const struct head_case *entry = &head_cases[item];
+    int64_t a_first = rule_first_sample(HEAD_A_T, 0);
+    int64_t b_first = rule_first_sample(entry->b_t, entry->b_offset);
+    struct rule_run *run = rule_open();
+    snprintf(run->line, sizeof run->line, "run %d: B starts in lane %d of cycle %d behind A in lane %d of cycle %d",
+             rule_run_count - 1, (int)(b_first & 3), (int)(b_first >> 2), (int)(a_first & 3), (int)(a_first >> 2));
+    uint64_t first[RULE_WORDS];
+    int first_count = 0;
+    int a = rule_add(run, "A", KIND_REAL, RULE_SHORT);
+    int b = rule_add(run, "B", KIND_COLLISION, RULE_SHORT);
+    int c = rule_add(run, "C", KIND_REAL, RULE_SHORT);
+    run->window[a].result = rule_opened_result(HEAD_A_T, 0, RULE_SHORT);
+    int together = b_first >> 2 == a_first >> 2;
+    run->window[b].result = (a_first >> 2) + 1 + (together ? 0 : 1) + 1;
+    run->window[c].result = rule_opened_result(HEAD_C_T, 0, RULE_SHORT);
+    first[first_count++] = ins_measure(BASE_TREF, HEAD_A_T, 0, 0, run->mask, RULE_SHORT);
+    first[first_count++] = ins_measure(BASE_TREF, (uint32_t)entry->b_t, entry->b_offset, 1, run->mask, RULE_SHORT);
+    first[first_count++] = ins_measure(BASE_TREF, HEAD_C_T, 0, 2, run->mask, RULE_SHORT);
+    int64_t start = 2 + 3;
+    int fail = first_count + 6 + 1;
+    rule_wait(run, first, &first_count, b, 1, fail, &start);
+    rule_wait(run, first, &first_count, a, 0, fail, &start);
+    rule_wait(run, first, &first_count, c, 2, fail, &start);
+    rule_end(first, &first_count);
+    rule_start(run, first, first_count, 0, 0, 0, 0);
+    rule_close();
+  }
+  rule_counters();
+}
+
+/* A host stop takes effect in S, from J - 3 to J + 1 around a backward jump in J, with four windows queued.
+   Some runs arm the last windows in S or in J and J + 1. The stop's discard makes a window null in S + 2
+   and the jump's in J + 2, and a window keeps the cause it gets first, so the windows are ABORTED when S is
+   before J and TIMEBASE otherwise. The stop aborts nothing, and the jump finds the program stopped. The
+   runs with a MEASURE in S = J - 1 form a scenario of their own. */
+#define STOP_JUMP 40
+#define STOP_FIRST_T 400
+#define STOP_STRIDE_T 40
+
+struct stop_case {
+  int lag;
+  int before;
+  int from;
+};
+
+/* Stop cycle, windows armed early, and the cycle of the first later MEASURE, all relative to J */
+static const struct stop_case stop_cases[] = {{-1, 4, 0}, {0, 4, 0},   {1, 4, 0},  {0, 3, 0},
+                                              {1, 2, 0},  {-2, 3, -2}, {-3, 3, -3}};
+static const struct stop_case stop_arm_cases[] = {{-1, 3, -1}, {-1, 2, -2}};
+
+static void stop_jump_runs(const struct stop_case *cases, int count) {
+  rule_setup(0, 0);
+  for (int item = 0; item < count; item++) {
+    const struct stop_case *entry = &cases[item];
+    int jump = STOP_JUMP;
+    int stop = jump + entry->lag;
+    struct rule_run *run = rule_open();
+    snprintf(run->line, sizeof run->line, "run %d: host stop in J%+d, %d windows armed early, %d from J%+d",
+             rule_run_count - 1, entry->lag, entry->before, 4 - entry->before, entry->from);
+    uint64_t first[RULE_WORDS], restart[RULE_WORDS];
+    int first_count = 0, restart_count = 0;
+    int kind = entry->lag < 0 ? KIND_ABORTED : KIND_TIMEBASE;
+    int64_t null_at = entry->lag < 0 ? stop + 2 : jump + 2;
+    int64_t previous = -1000;
+    for (int index = 0; index < 4; index++) {
+      int late = index >= entry->before;
+      int arm = late ? jump + entry->from + index - entry->before : 2 + index;
+      if (late && index == entry->before) first[first_count++] = ins_waituntil((uint32_t)(arm - 1));
+      static const char *const roles[4] = {"first", "second", "third", "fourth"};
+      int window = rule_add(run, roles[index], kind, RULE_SHORT);
+      first[first_count++] =
+          ins_measure(BASE_TREF, (uint32_t)(STOP_FIRST_T + STOP_STRIDE_T * index), 0, index, run->mask, RULE_SHORT);
+
+      /* Null from its cause, then out at the head one per cycle, 3 cycles after its MEASURE at the earliest */
+      int64_t leave = null_at;
+      if (leave < arm + 3) leave = arm + 3;
+      if (leave < previous + 1) leave = previous + 1;
+      previous = leave;
+      run->window[window].result = leave + 1;
+    }
+    first[first_count] = ins_jump(first_count);
+    first_count++;
+
+    int restart_at = jump + 9;
+    for (int index = 0; index < 4; index++) restart[restart_count++] = ins_set(index, (int)run->window[index].shot);
+    int64_t start = restart_at + 3 + 4;
+    int fail = RULE_RESTART_PC + restart_count + 8 + 1;
+    for (int index = 0; index < 4; index++) rule_wait(run, restart, &restart_count, index, index, fail, &start);
+    rule_end(restart, &restart_count);
+
+    rule_start(run, first, first_count, 0, 0, restart, restart_count);
+    host_write(EQR_START_PC, RULE_RESTART_PC);
+    host_until(stop - 2);
+    rule_jump(run, jump, run->tref + jump - RULE_FAR_BACK);
+    jump_timebase_after((uint32_t)run->jump_to, jump - (stop - 2));
+    host_write(EQR_CTRL, EQR_CTRL_STOP);
+    host_until(jump + 4);
+    expect_state(EQR_STATE_STOPPED, EQR_ABORT_NONE);
+    host += 2;
+    host_until(restart_at - 1);
+    host_write(EQR_CTRL, EQR_CTRL_START);
+    rule_close();
+  }
+  rule_counters();
+}
+
+static void build_null_rule_stop_jump(void) {
+  stop_jump_runs(stop_cases, (int)(sizeof stop_cases / sizeof stop_cases[0]));
+}
+
+static void build_null_rule_stop_arm_jump(void) {
+  stop_jump_runs(stop_arm_cases, (int)(sizeof stop_arm_cases / sizeof stop_arm_cases[0]));
+}
+
+/* A host stop in cycle 20 discards the trigger of a window C judged COLLISION at its MEASURE. The cable
+   delay of 150 cycles keeps H, whose trigger has left, queued at the head up to cycle 161, so the windows
+   behind it leave one per cycle from 162 and a WAIT started early sees their null results arrive. C keeps
+   COLLISION and leaves with the discarded window A, in the first cycle in which it is at the head. C is
+   inside A in the first two runs, which wait on C or on A first, and inside H in the third. */
+#define CAUSE_DELAY 150
+#define CAUSE_STOP 20
+#define CAUSE_H_T 10
+#define CAUSE_A_T 50
+#define CAUSE_C_INSIDE_A_T 60
+#define CAUSE_C_INSIDE_H_T 30
+
+static void build_null_rule_stop_collision(void) {
+  rule_setup(CAUSE_DELAY, 0);
+  for (int item = 0; item < 3; item++) {
+    int inside_h = item == 2;
+    struct rule_run *run = rule_open();
+    snprintf(run->line, sizeof run->line,
+             "run %d: host stop discards C, a COLLISION window inside %s, WAIT on %s first", rule_run_count - 1,
+             inside_h ? "H" : "A", item == 1 ? "A" : "C");
+    uint64_t first[RULE_WORDS], restart[RULE_WORDS];
+    int first_count = 0, restart_count = 0;
+    int h = rule_add(run, "H", KIND_REAL, RULE_SHORT);
+    run->window[h].result = rule_opened_result(CAUSE_H_T, 0, RULE_SHORT);
+    first[first_count++] = ins_measure(BASE_TREF, CAUSE_H_T, 0, 0, run->mask, RULE_SHORT);
+    int64_t head_left = CAUSE_H_T + CAUSE_DELAY + 1;
+    int a, c;
+    if (inside_h) {
+      c = rule_add(run, "C", KIND_COLLISION, RULE_SHORT);
+      a = rule_add(run, "A", KIND_ABORTED, RULE_LONG);
+      first[first_count++] = ins_measure(BASE_TREF, CAUSE_C_INSIDE_H_T, 0, c, run->mask, RULE_SHORT);
+      first[first_count++] = ins_measure(BASE_TREF, CAUSE_A_T, 0, a, run->mask, RULE_LONG);
+      run->window[c].result = head_left + 1 + 1;
+      run->window[a].result = head_left + 2 + 1;
+    } else {
+      a = rule_add(run, "A", KIND_ABORTED, RULE_LONG);
+      c = rule_add(run, "C", KIND_COLLISION, RULE_SHORT);
+      first[first_count++] = ins_measure(BASE_TREF, CAUSE_A_T, 0, a, run->mask, RULE_LONG);
+      first[first_count++] = ins_measure(BASE_TREF, CAUSE_C_INSIDE_A_T, 0, c, run->mask, RULE_SHORT);
+      run->window[a].result = head_left + 1 + 1;
+      run->window[c].result = head_left + 2 + 1;
+    }
+    first[first_count++] = ins_waituntil(RULE_HOLD);
+    first[first_count++] = ins_halt();
+
+    int restart_at = CAUSE_STOP + 3;
+    for (int index = 0; index < 3; index++) restart[restart_count++] = ins_set(index, (int)run->window[index].shot);
+    int64_t start = restart_at + 3 + 3;
+    int fail = RULE_RESTART_PC + restart_count + 6 + 1;
+    int first_wait = item == 1 ? a : c;
+    int second_wait = item == 1 ? c : a;
+    rule_wait(run, restart, &restart_count, first_wait, first_wait, fail, &start);
+    rule_wait(run, restart, &restart_count, second_wait, second_wait, fail, &start);
+    rule_wait(run, restart, &restart_count, h, h, fail, &start);
+    rule_end(restart, &restart_count);
+
+    rule_start(run, first, first_count, 0, 0, restart, restart_count);
+    host_write(EQR_START_PC, RULE_RESTART_PC);
+    host_until(CAUSE_STOP - 2);
+    host_write(EQR_CTRL, EQR_CTRL_STOP);
+    host_until(restart_at - 1);
+    host_write(EQR_CTRL, EQR_CTRL_START);
+    rule_close();
+  }
+  rule_counters();
+}
+
 const struct scenario eqr_flush_scenarios[] = {
     {"window_flush_open", build_window_flush_open, finish_flush},
     {"window_flush_close", build_window_flush_close, finish_flush},
@@ -2242,6 +2858,12 @@ const struct scenario eqr_flush_scenarios[] = {
     {"jump_inside_open", build_jump_inside_open, finish_flush},
     {"jump_arm_inside_open", build_jump_arm_inside_open, finish_jump_arm_inside_open},
     {"jump_queued_inside_open", build_jump_queued_inside_open, finish_jump_queued_inside_open},
+    {"null_rule_jump_forget", build_null_rule_jump_forget, finish_null_rules},
+    {"null_rule_jump_open", build_null_rule_jump_open, finish_null_rules},
+    {"null_rule_collision_head", build_null_rule_collision_head, finish_null_rules},
+    {"null_rule_stop_jump", build_null_rule_stop_jump, finish_null_rules},
+    {"null_rule_stop_arm_jump", build_null_rule_stop_arm_jump, finish_null_rules},
+    {"null_rule_stop_collision", build_null_rule_stop_collision, finish_null_rules},
 };
 
 const int eqr_flush_scenario_count = (int)(sizeof eqr_flush_scenarios / sizeof eqr_flush_scenarios[0]);

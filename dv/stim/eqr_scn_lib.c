@@ -122,6 +122,9 @@ void wait_halt(int limit, uint32_t state) {
 
 void jump_timebase(uint32_t ts) { push(EQR_OP_TS_JUMP, 0, ts); }
 
+/* The jump lands the given number of cycles into the next operation, so it can fall inside an access */
+void jump_timebase_after(uint32_t ts, int cycles) { push(EQR_OP_TS_JUMP, cycles, ts); }
+
 /* Expect the sequencer state and abort cause in STATUS */
 void expect_state(uint32_t state, uint32_t cause) {
   expect_reg(EQR_STATUS, state | cause << EQR_STATUS_CAUSE_SHIFT,
@@ -525,7 +528,7 @@ int eqr_scn_next_op(int *kind, int *addr, uint32_t *data) {
   *kind = op_current->kind;
   *addr = op_current->addr;
   *data = op_current->data;
-  if (op_current->kind == EQR_OP_TS_JUMP) eqr_stim_jump((int64_t)op_current->data);
+  if (op_current->kind == EQR_OP_TS_JUMP) eqr_stim_jump_after((int64_t)op_current->data, op_current->addr);
   return 1;
 }
 

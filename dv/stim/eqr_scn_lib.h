@@ -176,6 +176,7 @@ void sink(int percent);
 void sink_hold(int cycles);
 void drain(int limit);
 void jump_timebase(uint32_t ts);
+void jump_timebase_after(uint32_t ts, int cycles);
 void wait_halt(int limit, uint32_t state);
 void write_word(uint32_t addr, uint64_t word);
 void expect_state(uint32_t state, uint32_t cause);

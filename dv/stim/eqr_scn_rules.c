@@ -424,8 +424,9 @@ static void finish_window_after_jump_open(void) {
 
 /* With DELAY 0, window V is armed a cycles from the jump cycle J with its first sample f cycles after J.
    The timebase is first set to a known value, so that TREF and the stamp of the forward jump are known.
-   For f of 0 to 2 the window may open flagged TIMEBASE or retire as a TIMEBASE null window, and either
-   is accepted. With f = 3 it is a null window. A restarted program waits on V, which takes the flagged
+   When V is armed before the jump and f is 0 to 2, the window may open flagged TIMEBASE or retire as a
+   TIMEBASE null window, and either is accepted. Armed in the jump cycle or later, or with f = 3, it is a
+   null window. A restarted program waits on V, which takes the flagged
    path in both outcomes, and arms a real window. */
 #define FREE_BASE 0xD0000000LL
 #define FREE_STRIDE 0x00100000LL
@@ -541,7 +542,7 @@ static void finish_jump_window_free(void) {
       else if ((flags & causes) == EQR_FLAG_TIMEBASE && REC_CYCLE(beat0) == RULE_SHORT - 1)
         opened++;
     }
-    int may_open = entry->first <= 2;
+    int may_open = entry->arm < 0 && entry->first <= 2;
     checkf(count == popcount(all_tones(EQR_NUM_TONES)) && (nulls == count || (may_open && opened == count)),
            "run %d: V has %d records, %d null and %d opened, %s", run, count, nulls, opened,
            may_open ? "expected all of one form" : "expected all null");

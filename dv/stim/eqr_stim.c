@@ -36,6 +36,8 @@ static double spare;
 
 static int64_t ts_next;
 static int sync_next;
+static int64_t jump_stamp;
+static int jump_countdown;
 static int64_t cycle_count;
 
 static struct shot shots[SHOT_SLOTS];
@@ -95,6 +97,7 @@ void eqr_stim_open(const struct eqr_stim_config *settings, uint64_t seed) {
   have_spare = 0;
   ts_next = config.ts_start;
   sync_next = 1;
+  jump_countdown = 0;
   cycle_count = 0;
   memset(shots, 0, sizeof shots);
   window_count = 0;
@@ -149,6 +152,16 @@ const struct eqr_stim_port_frame_seen *eqr_stim_port_frame_at(int index) {
 void eqr_stim_jump(int64_t ts) {
   ts_next = ts;
   sync_next = 1;
+}
+
+/* Jump in the cycle that starts the given number of cycles after this one */
+void eqr_stim_jump_after(int64_t ts, int cycles) {
+  if (cycles <= 0) {
+    eqr_stim_jump(ts);
+    return;
+  }
+  jump_stamp = ts;
+  jump_countdown = cycles;
 }
 
 int eqr_stim_latencies(int *values, int capacity) {
@@ -369,4 +382,5 @@ void eqr_stim_cycle(int64_t *ts, int *sync, int *adc_valid, int *adc_i, int *adc
   if (config.peers) config.peers(stamp, rx_valid, rx_data);
 
   ts_next = stamp + 1;
+  if (jump_countdown > 0 && --jump_countdown == 0) eqr_stim_jump(jump_stamp);
 }
