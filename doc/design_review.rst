@@ -899,7 +899,8 @@ unaligned address rule held in each case. One high, two medium and four low
 faults were found, and the specification was changed as the Fix column gives.
 The scenarios that existed for these rules (``tb:jump_queued_inside_open``,
 ``tb:jump_arm_inside_open``, ``tb:jump_inside_open`` and
-``tb:bus_error_response``) were neither read nor run in this review.
+``tb:bus_error_response``) were neither read nor run in this review. The last
+column names the scenarios written afterwards from the changed rules.
 
 In the cases below, D is the cable delay in whole cycles, d the delay in
 samples, J the jump cycle and W0 a window from before the jump.
@@ -928,7 +929,7 @@ samples, J the jump cycle and W0 a window from before the jump.
      - high
      - A window is never judged against a window armed before the last
        timebase jump.
-     - none yet
+     - ``tb:null_rule_jump_forget``
    * - W2
      - W0 is still open in cycle J + 4. (a) A MEASURE in J with its trigger at
        ``now + 2``, D = 0, d = 0 and offset 0 has its first sample in J + 2,
@@ -946,7 +947,7 @@ samples, J the jump cycle and W0 a window from before the jump.
      - The windows of MEASUREs from the jump cycle to the discard cycle are
        TIMEBASE null windows, and the COLLISION judged at the first sample
        applies only to a window armed after the discard cycle.
-     - none yet
+     - ``tb:null_rule_jump_open``, ``tb:jump_window_free``
    * - W3
      - A window armed after a jump has its first sample in lane 1 of the
        cycle in which W0 has its last sample, in lane 0. Counted in cycles,
@@ -956,7 +957,7 @@ samples, J the jump cycle and W0 a window from before the jump.
      - low
      - The rule counts samples in the order they are on the ADC port. The
        following sentence names W0 instead of "that window".
-     - none yet
+     - ``tb:null_rule_jump_open``, ``tb:jump_arm_inside_open``
    * - W4
      - With D = 0, MEASURE A arms a 32-cycle window with its first sample in
        cycle 1000, and MEASURE B then arms one with its first sample in cycle
@@ -969,7 +970,7 @@ samples, J the jump cycle and W0 a window from before the jump.
      - low
      - A window whose cycle F + 1 has passed while a window armed ahead of it
        is queued leaves in the first cycle in which it is at the head.
-     - none yet
+     - ``tb:null_rule_collision_head``
    * - W5
      - A host stop takes effect in cycle J - 1 with four windows queued, so
        they become ABORTED null windows in J + 1 and leave in J + 1 to J + 4.
@@ -981,7 +982,9 @@ samples, J the jump cycle and W0 a window from before the jump.
      - low
      - A null window keeps the cause it gets first, and a discard and a jump
        that would make a window null in the same cycle make it TIMEBASE.
-     - none yet
+     - ``tb:null_rule_stop_jump``. A window armed in the cycle in which
+       the stop takes effect, J - 1, fails (``tb:null_rule_stop_arm_jump``,
+       listed as a known issue)
    * - W6
      - A host stop discards the trigger of a window judged COLLISION at its
        MEASURE. Abort and stop makes every window whose trigger is discarded
@@ -989,7 +992,8 @@ samples, J the jump cycle and W0 a window from before the jump.
        windows keeps its COLLISION cause.
      - low
      - Abort and stop names the COLLISION exception.
-     - none yet
+     - ``tb:null_rule_stop_collision``, ``tb:collision_discard_stop``,
+       ``tb:collision_discard_order``
    * - W7
      - A read of ID at 0x0000 has ``pstrb`` 0, as the APB protocol requires of
        a read. Registers says that reads ignore ``pstrb``, so it returns
