@@ -626,9 +626,10 @@ TIMEBASE null window.
 The ends of the windows armed before a timebase jump are forgotten in the jump
 cycle, so no window armed from the jump cycle on is judged against them. The
 windows of the MEASUREs that execute from the jump cycle to the discard cycle
-are TIMEBASE null windows (see `Timebase jumps`_). In the cycle of the discard,
-the queued windows become null before the window of a MEASURE in that cycle is
-judged, so it does not collide with them.
+are TIMEBASE null windows (see `Timebase jumps`_), and none of them is judged
+COLLISION, also when it starts inside another of them. In the cycle of the
+discard, the queued windows become null before the window of a MEASURE in that
+cycle is judged, so it does not collide with them.
 
 Only one window can be open. A window armed after the discard cycle of a jump
 whose first sample is at or before the last sample of a window from before the
