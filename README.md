@@ -144,8 +144,10 @@ microarchitecture document, section Synthesis results.
 
 The block is not ready for release, because it misses its area budgets and
 only two of its eight units have a layout of the present RTL that meets
-sign-off, as the first three items say. No data corruption or hang is known, no test fails outside
-this list, and no scenario is listed as known failing.
+sign-off, as the first three items say. No data corruption or hang is known,
+and no test fails outside this list. One scenario is listed as known failing
+(`TB_KNOWN_FAILING` in `dv/tb.mk`), and the item on null window causes below
+gives its reason.
 
 - The demodulator and the discriminator are over their area budgets in the
   Eder-QRS architecture, section Budgets, after three attempts at the
@@ -209,6 +211,17 @@ this list, and no scenario is listed as known failing.
   had -0.946 ns there after global routing and -0.169 ns after detailed
   routing. The specification takes LATE from the port timestamp of the
   execute cycle, so it cannot be registered.
+- A window armed in the cycle in which a host stop or an abort takes effect,
+  one cycle before a timebase jump, retires as a TIMEBASE null window where
+  the interface specification (section Null windows) makes it ABORTED,
+  because the stop makes it null before the jump does. The windows queued
+  ahead of it are ABORTED as specified. The window queue's arm stage lets a
+  jump win over a discard that it saw a cycle earlier. Both causes flag the
+  window and give it a null result, so no result is taken as clean, but its
+  cause flag and the counter it adds to differ. The scenario
+  `null_rule_stop_arm_jump` fails on it and is listed as known failing. The
+  RTL is not changed in this release, because the front's layout is of the
+  present RTL.
 - The testbench leaves IRQ_STATUS and the OUTLIER and GUARD counters
   unchecked after a result that the model does not follow (one with
   TIMEBASE, or one whose window read a kernel entry never written since
