@@ -218,7 +218,7 @@ gives its reason.
   ahead of it are ABORTED as specified. The window queue's arm stage lets a
   jump win over a discard that it saw a cycle earlier. Both causes flag the
   window and give it a null result, so no result is taken as clean, but its
-  cause flag and the counter it adds to differ. The scenario
+  cause flag differs. The scenario
   `null_rule_stop_arm_jump` fails on it and is listed as known failing. The
   RTL is not changed in this release, because the front's layout is of the
   present RTL.
