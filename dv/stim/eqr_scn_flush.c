@@ -548,6 +548,21 @@ static void host_write(uint32_t addr, uint32_t data) {
   host += 2;
 }
 
+static void host_expect_state(uint32_t state, uint32_t cause) {
+  expect_state(state, cause);
+  host += 2;
+}
+
+/* Set the timebase to a mark and start at PC 0, returning the stamp of the first TREF */
+static int64_t start_at_mark(int64_t mark, int settle) {
+  jump_timebase((uint32_t)mark);
+  idle(settle);
+  write_reg(EQR_START_PC, 0);
+  write_reg(EQR_CTRL, EQR_CTRL_START);
+  host = 0;
+  return mark + settle + 4;
+}
+
 static const char *relation(const struct flush_plan *plan) {
   static char text[96];
   const struct window_plan *head = 0;
@@ -705,6 +720,27 @@ static void check_window(int run, const char *role, const struct window_plan *wi
       return;
     }
   }
+}
+
+/* Check the records of a window that has no flush plan */
+static void check_records(int run, const char *role, unsigned shot, int mask, int kind, int length) {
+  struct window_plan copy;
+  memset(&copy, 0, sizeof copy);
+  copy.shot = shot;
+  copy.mask = mask;
+  copy.kind = kind;
+  copy.length = length;
+  check_window(run, role, &copy);
+}
+
+/* Check the counters and set the record count at the end of a jump or null rule scenario */
+static void check_closing_counters(int collision_count, int timebase_count, int records) {
+  expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
+  expect_reg(EQR_ERR(EQR_ERR_COLLISION), (uint32_t)collision_count, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_ABORTED), (uint32_t)aborts, 0xFFFFFFFFu);
+  expect_reg(EQR_ERR(EQR_ERR_TIMEBASE), (uint32_t)timebase_count, 0xFFFFFFFFu);
+  expect_reg(EQR_NEXT_SHOT, next_shot & 0xFFFFu, 0xFFFFFFFFu);
+  expected_records = records;
 }
 
 static void finish_flush(void) {
@@ -1930,6 +1966,32 @@ static int after_block(uint64_t *words, int at, int reg, int mask, int code, int
   return at + AFTER_BLOCK;
 }
 
+/* Wait on the window armed second, the one behind it and A, then halt */
+static int after_waits(uint64_t *words, int at, int number, int mask, int fail) {
+  at = after_block(words, at, 1, mask, after_code(number, 1), fail);
+  at = after_block(words, at, 2, mask, after_code(number, 2), fail);
+  at = after_block(words, at, 0, mask, after_code(number, 0), fail);
+  words[at++] = ins_halt();
+  words[at++] = ins_irq(FAIL_CODE);
+  words[at++] = ins_halt();
+  return at;
+}
+
+static void after_load(const char *line, const uint64_t *first, int count, const uint64_t *words, int at) {
+  note(line);
+  load_program(first, count);
+  for (int index = 0; index < at; index++) write_word(EQR_PROG(AFTER_RESTART_PC + index), words[index]);
+}
+
+/* Expect the halt that follows the last WAIT, then collect the records */
+static void after_close(int fail) {
+  idle(4);
+  wait_halt(AFTER_HALT_LIMIT, EQR_STATE_HALTED);
+  expect_reg(EQR_STATUS, EQR_STATE_HALTED | (uint32_t)(fail - 1) << EQR_STATUS_PC_SHIFT,
+             EQR_STATUS_STATE_MASK | EQR_STATUS_PC_MASK << EQR_STATUS_PC_SHIFT);
+  drain(30000);
+}
+
 static void after_execute(struct after_run *run, int number) {
   struct after_window *open = &run->window[0];
   struct after_window *window = &run->window[1];
@@ -1953,21 +2015,14 @@ static void after_execute(struct after_run *run, int number) {
   words[at++] = ins_measure(BASE_TREF, (uint32_t)window->t, window->offset, 1, run->mask, window->length);
   words[at++] = ins_measure(BASE_TREF, (uint32_t)behind->t, behind->offset, 2, run->mask, behind->length);
   words[at++] = ins_set(0, (int)open->shot);
-  at = after_block(words, at, 1, run->mask, after_code(number, 1), fail);
-  at = after_block(words, at, 2, run->mask, after_code(number, 2), fail);
-  at = after_block(words, at, 0, run->mask, after_code(number, 0), fail);
-  words[at++] = ins_halt();
-  words[at++] = ins_irq(FAIL_CODE);
-  words[at++] = ins_halt();
+  at = after_waits(words, at, number, run->mask, fail);
 
   static char line[AFTER_RUNS][200];
   snprintf(line[number], sizeof line[number],
            "run %d: program %s, jump at F%+d and E%+d of A, W armed after it %s (%s), W2 %s, A %s", number,
            run->halted ? "halted" : "running", run->jump - open->first, run->jump - open->last,
            place_names[run->place], kind_names[window->kind], kind_names[behind->kind], kind_names[open->kind]);
-  note(line[number]);
-  load_program(first, count);
-  for (int index = 0; index < at; index++) write_word(EQR_PROG(AFTER_RESTART_PC + index), words[index]);
+  after_load(line[number], first, count, words, at);
   write_reg(EQR_START_PC, 0);
   write_reg(EQR_CTRL, EQR_CTRL_START);
   host = 0;
@@ -1978,12 +2033,7 @@ static void after_execute(struct after_run *run, int number) {
   jump_timebase((uint32_t)(JUMP_BASE - JUMP_STRIDE * jumps_made++));
   host_until(run->restart - 1);
   host_write(EQR_CTRL, EQR_CTRL_START);
-
-  idle(4);
-  wait_halt(AFTER_HALT_LIMIT, EQR_STATE_HALTED);
-  expect_reg(EQR_STATUS, EQR_STATE_HALTED | (uint32_t)(fail - 1) << EQR_STATUS_PC_SHIFT,
-             EQR_STATUS_STATE_MASK | EQR_STATUS_PC_MASK << EQR_STATUS_PC_SHIFT);
-  drain(30000);
+  after_close(fail);
 }
 
 static void build_jump_arm_inside_open(void) {
@@ -2005,15 +2055,10 @@ static void build_jump_arm_inside_open(void) {
     }
   }
 
-  expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
-  expect_reg(EQR_ERR(EQR_ERR_COLLISION), (uint32_t)collisions, 0xFFFFFFFFu);
-  expect_reg(EQR_ERR(EQR_ERR_ABORTED), (uint32_t)aborts, 0xFFFFFFFFu);
-  expect_reg(EQR_ERR(EQR_ERR_TIMEBASE), (uint32_t)jumps_made, 0xFFFFFFFFu);
-  expect_reg(EQR_NEXT_SHOT, next_shot & 0xFFFFu, 0xFFFFFFFFu);
   int records = 0;
   for (int number = 0; number < after_run_count; number++)
     records += AFTER_WINDOWS * popcount(after_runs[number].mask);
-  expected_records = records;
+  check_closing_counters(collisions, jumps_made, records);
 }
 
 /* Marker of one WAIT: 1 clean, 2 flagged, 0 when none or more than one left */
@@ -2026,6 +2071,17 @@ static int after_marker(int number, int index, int64_t *ts) {
   return clean ? 1 : 2;
 }
 
+/* Check a window's records and the path of its WAIT. A null or TIMEBASE result takes the flagged path. */
+static void check_after_window(int number, int index, const char *role, const struct after_window *window, int mask) {
+  check_records(number, role, window->shot, mask, window->kind, window->length);
+  int64_t ts = -1;
+  int path = after_marker(number, index, &ts);
+  int must_flag = window->kind != KIND_REAL;
+  checkf(path != 0 && (!must_flag || path == 2), "run %d: WAIT on %s took %s, expected %s", number, role,
+         path == 0 ? "no single path" : path == 1 ? "the clean path" : "the flagged path",
+         must_flag ? "the flagged path" : "one path");
+}
+
 static void finish_jump_arm_inside_open(void) {
   static const char *const roles[AFTER_WINDOWS] = {"A", "W", "W2"};
   int readouts = seen_triggers_on(READOUT_CHANNEL, -1, 0);
@@ -2034,24 +2090,8 @@ static void finish_jump_arm_inside_open(void) {
   int collided = 0;
   for (int number = 0; number < after_run_count; number++) {
     const struct after_run *run = &after_runs[number];
-    for (int index = 0; index < AFTER_WINDOWS; index++) {
-      const struct after_window *window = &run->window[index];
-      struct window_plan copy;
-      memset(&copy, 0, sizeof copy);
-      copy.shot = window->shot;
-      copy.mask = run->mask;
-      copy.kind = window->kind;
-      copy.length = window->length;
-      check_window(number, roles[index], &copy);
-
-      /* A null or TIMEBASE result takes the flagged path */
-      int64_t ts = -1;
-      int path = after_marker(number, index, &ts);
-      int must_flag = window->kind != KIND_REAL;
-      checkf(path != 0 && (!must_flag || path == 2), "run %d: WAIT on %s took %s, expected %s", number, roles[index],
-             path == 0 ? "no single path" : path == 1 ? "the clean path" : "the flagged path",
-             must_flag ? "the flagged path" : "one path");
-    }
+    for (int index = 0; index < AFTER_WINDOWS; index++)
+      check_after_window(number, index, roles[index], &run->window[index], run->mask);
 
     /* The WAIT on W starts 5 cycles after TREF. A COLLISION result reaches the slots in F + 2 and any other
        in the cycle 12 after W's last ADC cycle. */
@@ -2140,30 +2180,17 @@ static void build_jump_queued_inside_open(void) {
     int fail = AFTER_RESTART_PC + 3 + AFTER_WINDOWS * AFTER_BLOCK + 1;
     int at = 0;
     for (int index = 0; index < AFTER_WINDOWS; index++) words[at++] = ins_set(index, (int)run->window[index].shot);
-    at = after_block(words, at, 1, run->mask, after_code(number, 1), fail);
-    at = after_block(words, at, 2, run->mask, after_code(number, 2), fail);
-    at = after_block(words, at, 0, run->mask, after_code(number, 0), fail);
-    words[at++] = ins_halt();
-    words[at++] = ins_irq(FAIL_CODE);
-    words[at++] = ins_halt();
+    at = after_waits(words, at, number, run->mask, fail);
 
     static char line[QUEUED_RUNS][160];
     snprintf(line[number], sizeof line[number],
              "run %d: program %s, jump at F%+d of A to the stamp of B's first ADC cycle less %d", number,
              run->halted ? "halted" : "running", QUEUED_INTO_A, run->lead);
-    note(line[number]);
-    load_program(first, count);
-    for (int index = 0; index < at; index++) write_word(EQR_PROG(AFTER_RESTART_PC + index), words[index]);
+    after_load(line[number], first, count, words, at);
 
-    /* Set the timebase, then start, so that TREF is base + QUEUED_SETTLE + 4 */
-    int64_t base = QUEUED_BASE + QUEUED_STRIDE * number;
-    jump_timebase((uint32_t)base);
+    /* Set the timebase, then start, so that the stamp of TREF is known */
+    run->tref = start_at_mark(QUEUED_BASE + QUEUED_STRIDE * number, QUEUED_SETTLE);
     jumps++;
-    idle(QUEUED_SETTLE);
-    run->tref = base + QUEUED_SETTLE + 4;
-    write_reg(EQR_START_PC, 0);
-    write_reg(EQR_CTRL, EQR_CTRL_START);
-    host = 0;
     host_write(EQR_START_PC, AFTER_RESTART_PC);
 
     /* Jump forward, so that B's first ADC cycle comes lead cycles after the jump cycle */
@@ -2173,21 +2200,12 @@ static void build_jump_queued_inside_open(void) {
     jumps++;
     host_until(run->jump + 3);
     host_write(EQR_CTRL, EQR_CTRL_START);
-    idle(4);
-    wait_halt(AFTER_HALT_LIMIT, EQR_STATE_HALTED);
-    expect_reg(EQR_STATUS, EQR_STATE_HALTED | (uint32_t)(fail - 1) << EQR_STATUS_PC_SHIFT,
-               EQR_STATUS_STATE_MASK | EQR_STATUS_PC_MASK << EQR_STATUS_PC_SHIFT);
-    drain(30000);
+    after_close(fail);
   }
 
-  expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
-  expect_reg(EQR_ERR(EQR_ERR_COLLISION), 0, 0xFFFFFFFFu);
-  expect_reg(EQR_ERR(EQR_ERR_ABORTED), (uint32_t)aborts, 0xFFFFFFFFu);
-  expect_reg(EQR_ERR(EQR_ERR_TIMEBASE), (uint32_t)jumps, 0xFFFFFFFFu);
-  expect_reg(EQR_NEXT_SHOT, next_shot & 0xFFFFu, 0xFFFFFFFFu);
   int records = 0;
   for (int number = 0; number < QUEUED_RUNS; number++) records += AFTER_WINDOWS * popcount(queued_runs[number].mask);
-  expected_records = records;
+  check_closing_counters(0, jumps, records);
 }
 
 static void finish_jump_queued_inside_open(void) {
@@ -2204,20 +2222,8 @@ static void finish_jump_queued_inside_open(void) {
     }
     checkf(at_stamp == 1, "run %d: %d readout triggers at ts %lld, expected A's alone", number, at_stamp,
            (long long)readout);
-    for (int index = 0; index < AFTER_WINDOWS; index++) {
-      const struct after_window *window = &run->window[index];
-      struct window_plan copy;
-      memset(&copy, 0, sizeof copy);
-      copy.shot = window->shot;
-      copy.mask = run->mask;
-      copy.kind = window->kind;
-      copy.length = window->length;
-      check_window(number, roles[index], &copy);
-      int64_t ts = -1;
-      int path = after_marker(number, index, &ts);
-      checkf(path == 2, "run %d: WAIT on %s took %s, expected the flagged path", number, roles[index],
-             path == 0 ? "no single path" : "the clean path");
-    }
+    for (int index = 0; index < AFTER_WINDOWS; index++)
+      check_after_window(number, index, roles[index], &run->window[index], run->mask);
   }
 }
 
@@ -2350,20 +2356,20 @@ static void rule_start(struct rule_run *run, const uint64_t *first, int first_co
   load_program(first, first_count);
   for (int index = 0; index < follow_count; index++) write_word(EQR_PROG(RULE_FOLLOW_PC + index), follow[index]);
   for (int index = 0; index < restart_count; index++) write_word(EQR_PROG(RULE_RESTART_PC + index), restart[index]);
-  int64_t mark = RULE_BASE + RULE_STRIDE * number;
-  jump_timebase((uint32_t)mark);
+  run->tref = start_at_mark(RULE_BASE + RULE_STRIDE * number, RULE_SETTLE);
   jumps_made++;
-  idle(RULE_SETTLE);
-  run->tref = mark + RULE_SETTLE + 4;
-  write_reg(EQR_START_PC, 0);
-  write_reg(EQR_CTRL, EQR_CTRL_START);
-  host = 0;
 }
 
+/* Jump the timebase in the given cycle, which may fall inside the host access that follows */
 static void rule_jump(struct rule_run *run, int cycle, int64_t stamp) {
+  if (cycle < host) {
+    fprintf(stderr, "flush: null rule jump in cycle %d is behind the host at %d\n", cycle, host);
+    exit(1);
+  }
   run->jump = cycle;
   run->jump_to = stamp;
   jumps_made++;
+  jump_timebase_after((uint32_t)stamp, cycle - host);
 }
 
 /* STATUS shows the run from the second cycle after the START write, so wait before polling */
@@ -2373,16 +2379,18 @@ static void rule_close(void) {
   drain(30000);
 }
 
+/* Restart so that the START write completes in the given cycle, then close the run */
+static void rule_restart(int restart_at) {
+  host_until(restart_at - 1);
+  host_write(EQR_CTRL, EQR_CTRL_START);
+  rule_close();
+}
+
 static void rule_counters(void) {
-  expect_reg(EQR_IRQ_CODE, 0, 0xFFu);
-  expect_reg(EQR_ERR(EQR_ERR_COLLISION), (uint32_t)collisions, 0xFFFFFFFFu);
-  expect_reg(EQR_ERR(EQR_ERR_ABORTED), (uint32_t)aborts, 0xFFFFFFFFu);
-  expect_reg(EQR_ERR(EQR_ERR_TIMEBASE), (uint32_t)jumps_made, 0xFFFFFFFFu);
-  expect_reg(EQR_NEXT_SHOT, next_shot & 0xFFFFu, 0xFFFFFFFFu);
   int records = 0;
   for (int number = 0; number < rule_run_count; number++)
     records += rule_runs[number].count * popcount(rule_runs[number].mask);
-  expected_records = records;
+  check_closing_counters(collisions, jumps_made, records);
 }
 
 static void finish_null_rules(void) {
@@ -2390,13 +2398,7 @@ static void finish_null_rules(void) {
     const struct rule_run *run = &rule_runs[number];
     for (int index = 0; index < run->count; index++) {
       const struct rule_window *window = &run->window[index];
-      struct window_plan copy;
-      memset(&copy, 0, sizeof copy);
-      copy.shot = window->shot;
-      copy.mask = run->mask;
-      copy.kind = window->kind;
-      copy.length = window->length;
-      check_window(number, window->role, &copy);
+      check_records(number, window->role, window->shot, run->mask, window->kind, window->length);
     }
     for (int wait = 0; wait < run->waits; wait++) {
       int index = run->waited[wait];
@@ -2497,11 +2499,9 @@ static void build_null_rule_jump_forget(void) {
     host_write(EQR_START_PC, stopped ? RULE_FOLLOW_PC : RULE_RESTART_PC);
     host_until(FORGET_JUMP);
     rule_jump(run, FORGET_JUMP, run->tref + FORGET_JUMP - RULE_LONG_BACK);
-    jump_timebase((uint32_t)run->jump_to);
     if (!stopped) {
       host_until(FORGET_JUMP + 3);
-      expect_state(EQR_STATE_ABORTED, EQR_ABORT_TIMEBASE);
-      host += 2;
+      host_expect_state(EQR_STATE_ABORTED, EQR_ABORT_TIMEBASE);
     } else {
       host_until(FORGET_JUMP + 3);
       host_write(EQR_CTRL, EQR_CTRL_START);
@@ -2509,12 +2509,9 @@ static void build_null_rule_jump_forget(void) {
       host_until(FORGET_JUMP + 18);
       host_write(EQR_CTRL, EQR_CTRL_STOP);
       host_until(FORGET_JUMP + 22);
-      expect_state(EQR_STATE_STOPPED, EQR_ABORT_NONE);
-      host += 2;
+      host_expect_state(EQR_STATE_STOPPED, EQR_ABORT_NONE);
     }
-    host_until(restart_at - 1);
-    host_write(EQR_CTRL, EQR_CTRL_START);
-    rule_close();
+    rule_restart(restart_at);
   }
   rule_counters();
 }
@@ -2582,13 +2579,9 @@ static void build_null_rule_jump_open(void) {
     host_write(EQR_START_PC, RULE_RESTART_PC);
     host_until(jump);
     rule_jump(run, jump, run->tref + jump + RULE_SHORT_FORWARD);
-    jump_timebase((uint32_t)run->jump_to);
     host_until(jump + 3);
-    expect_state(EQR_STATE_ABORTED, EQR_ABORT_TIMEBASE);
-    host += 2;
-    host_until(restart_at - 1);
-    host_write(EQR_CTRL, EQR_CTRL_START);
-    rule_close();
+    host_expect_state(EQR_STATE_ABORTED, EQR_ABORT_TIMEBASE);
+    rule_restart(restart_at);
   }
 
   /* MEASUREs after the discard cycle of a jump that found the program halted */
@@ -2630,7 +2623,6 @@ static void build_null_rule_jump_open(void) {
     host_write(EQR_START_PC, RULE_RESTART_PC);
     host_until(jump);
     rule_jump(run, jump, run->tref + jump + RULE_SHORT_FORWARD);
-    jump_timebase((uint32_t)run->jump_to);
     host_write(EQR_CTRL, EQR_CTRL_START);
     rule_close();
   }
@@ -2750,14 +2742,10 @@ static void stop_jump_runs(const struct stop_case *cases, int count) {
     host_write(EQR_START_PC, RULE_RESTART_PC);
     host_until(stop - 2);
     rule_jump(run, jump, run->tref + jump - RULE_FAR_BACK);
-    jump_timebase_after((uint32_t)run->jump_to, jump - (stop - 2));
     host_write(EQR_CTRL, EQR_CTRL_STOP);
     host_until(jump + 4);
-    expect_state(EQR_STATE_STOPPED, EQR_ABORT_NONE);
-    host += 2;
-    host_until(restart_at - 1);
-    host_write(EQR_CTRL, EQR_CTRL_START);
-    rule_close();
+    host_expect_state(EQR_STATE_STOPPED, EQR_ABORT_NONE);
+    rule_restart(restart_at);
   }
   rule_counters();
 }
@@ -2782,6 +2770,15 @@ static void build_null_rule_stop_arm_jump(void) {
 #define CAUSE_C_INSIDE_A_T 60
 #define CAUSE_C_INSIDE_H_T 30
 
+/* Arm a window behind H. The windows behind H leave one per cycle after it, in the order of their MEASUREs. */
+static int cause_add(struct rule_run *run, uint64_t *words, int *count, const char *role, int kind, int t,
+                     int length, int64_t head_left) {
+  int index = rule_add(run, role, kind, length);
+  words[(*count)++] = ins_measure(BASE_TREF, (uint32_t)t, 0, index, run->mask, length);
+  run->window[index].result = head_left + index + 1;
+  return index;
+}
+
 static void build_null_rule_stop_collision(void) {
   rule_setup(CAUSE_DELAY, 0);
   for (int item = 0; item < 3; item++) {
@@ -2798,19 +2795,11 @@ static void build_null_rule_stop_collision(void) {
     int64_t head_left = CAUSE_H_T + CAUSE_DELAY + 1;
     int a, c;
     if (inside_h) {
-      c = rule_add(run, "C", KIND_COLLISION, RULE_SHORT);
-      a = rule_add(run, "A", KIND_ABORTED, RULE_LONG);
-      first[first_count++] = ins_measure(BASE_TREF, CAUSE_C_INSIDE_H_T, 0, c, run->mask, RULE_SHORT);
-      first[first_count++] = ins_measure(BASE_TREF, CAUSE_A_T, 0, a, run->mask, RULE_LONG);
-      run->window[c].result = head_left + 1 + 1;
-      run->window[a].result = head_left + 2 + 1;
+      c = cause_add(run, first, &first_count, "C", KIND_COLLISION, CAUSE_C_INSIDE_H_T, RULE_SHORT, head_left);
+      a = cause_add(run, first, &first_count, "A", KIND_ABORTED, CAUSE_A_T, RULE_LONG, head_left);
     } else {
-      a = rule_add(run, "A", KIND_ABORTED, RULE_LONG);
-      c = rule_add(run, "C", KIND_COLLISION, RULE_SHORT);
-      first[first_count++] = ins_measure(BASE_TREF, CAUSE_A_T, 0, a, run->mask, RULE_LONG);
-      first[first_count++] = ins_measure(BASE_TREF, CAUSE_C_INSIDE_A_T, 0, c, run->mask, RULE_SHORT);
-      run->window[a].result = head_left + 1 + 1;
-      run->window[c].result = head_left + 2 + 1;
+      a = cause_add(run, first, &first_count, "A", KIND_ABORTED, CAUSE_A_T, RULE_LONG, head_left);
+      c = cause_add(run, first, &first_count, "C", KIND_COLLISION, CAUSE_C_INSIDE_A_T, RULE_SHORT, head_left);
     }
     first[first_count++] = ins_waituntil(RULE_HOLD);
     first[first_count++] = ins_halt();
@@ -2830,9 +2819,7 @@ static void build_null_rule_stop_collision(void) {
     host_write(EQR_START_PC, RULE_RESTART_PC);
     host_until(CAUSE_STOP - 2);
     host_write(EQR_CTRL, EQR_CTRL_STOP);
-    host_until(restart_at - 1);
-    host_write(EQR_CTRL, EQR_CTRL_START);
-    rule_close();
+    rule_restart(restart_at);
   }
   rule_counters();
 }
