@@ -1322,6 +1322,18 @@ other builds and ran with four cores, two runs at a time.
      - RTL
      - Wall time
      - Outcome
+   * - ``eqr_acq_front``, one tone
+     - present RTL, half of each layer held back in global routing
+     - 1 h 32 min, completed
+     - No router DRC violation. Setup -0.243 ns slow with 27 failing
+       endpoints, all from ``seq_acq_win_valid_i`` into the window queue's
+       first arm stage, and +1.472 ns fast. Hold +0.442 ns slow and
+       +0.176 ns fast. 48,796 cells, 609,990 um2 at 22% utilization. Global
+       routing had no overflow, with Metal2 at 25% and Metal3 at 30%, and left
+       +0.02 ns after its repair. Detailed routing took 57 min: 26,187
+       violations after the first pass, 11,876 and 10,768 after the next
+       two, 536 after the fourth and none after the eighth, then antenna
+       repair with its own routing passes.
    * - ``eqr_stream``, default build
      - present RTL, 20 um core margin, half of each layer held back
      - over 32 min, cut off
