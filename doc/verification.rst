@@ -512,15 +512,15 @@ on record order, counters or program outcome.
        before its last, and at least 40 capture packets must end with a
        record waiting, which the scoreboard requires to leave first
    * - ``stream_record_edge``
-     - The same sweep with the sink ready in 100, 97, 94 and 91 percent of
-       cycles. Capture packets that another packet of their window follows
-       must end 1, 2, 3, 4 and 5 cycles after the oldest record not yet sent
-       was started, so that the boundary of the waiting rule is crossed both
-       ways. A record is waiting from the second cycle after its IQ beat
-       enters the record FIFO (interface specification, section Capture), so a
-       record started 3 cycles before the end of such a packet may follow
-       the next capture packet, and one started 4 or more cycles before may
-       not
+     - The same sweep with the sink ready in 100 percent of cycles, then in
+       each level from 99 down to 89 percent. Capture packets that another
+       packet of their window follows must end 1, 2, 3, 4 and 5 cycles after
+       the oldest record not yet sent was started, so that the boundary of
+       the waiting rule is crossed both ways. A record is waiting from the
+       second cycle after its IQ beat enters the record FIFO (interface
+       specification, section Capture), so a record started 3 cycles before
+       the end of such a packet may follow the next capture packet, and one
+       started 4 or more cycles before may not
    * - ``status_read_timing``
      - STATUS read on every access phase after a CTRL.START, a CTRL.STOP and
        a CTRL.SWAP with the datapath idle, from W + 2 and from W + 3, and

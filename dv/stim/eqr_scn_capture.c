@@ -496,16 +496,27 @@ static void finish_stream_record_first(void) {
 }
 
 /* The same sweep with the sink ready in nearly every cycle, so that the first record of a window starts
-   a few cycles before the last beat of a capture packet that another packet of its window follows */
+   a few cycles before the last beat of a capture packet that another packet of its window follows. Step
+   the sink through twelve levels, because on eight tones each age comes only a few times per round and
+   the stalls of one seed can miss an age. */
+#define EDGE_READY_TOP 100
+#define EDGE_READY_BOTTOM 89
+#define EDGE_PERIOD 300
+
 static void build_stream_record_edge(void) {
   int scale = order_scale();
+  int rounds = 0;
   order_open();
-  static const int ready[4] = {100, 97, 94, 91};
-  for (int round = 0; round < 4; round++) {
-    note(round == 0 ? "sink always ready" : "sink ready in nearly every cycle");
-    stream_round(scale, 300, ready[round]);
+  for (int ready = EDGE_READY_TOP; ready >= EDGE_READY_BOTTOM; ready--) {
+    note(ready == EDGE_READY_TOP ? "sink always ready" : "sink ready in nearly every cycle");
+    stream_round(scale, EDGE_PERIOD, ready);
+    rounds++;
   }
   expected_records = order_windows * EQR_NUM_TONES;
+
+  /* Raise the cycle limit for the rounds of a one-tone build */
+  int limit = rounds * (scale * ORDER_ALIGNMENTS * (EDGE_PERIOD + 20) + 24000) + 400000;
+  if (limit > cycle_limit) cycle_limit = limit;
 }
 
 static void finish_stream_record_edge(void) {
