@@ -1608,7 +1608,7 @@ registers with nonblocking assignments.
      - Reset from X and directed test (Icarus)
      - Top-level scenario (Verilator)
    * - ``eqr_link``
-     - passed, 493 checks
+     - passed, 492 design checks and 1 stimulus check
      - ``link_exchange`` passed
    * - ``eqr_stream``
      - passed, 326 checks
@@ -1620,44 +1620,28 @@ registers with nonblocking assignments.
      - passed, 12,471 checks
      - ``registers`` and ``access_after_reset`` passed
    * - ``eqr_acq_front`` (one tone)
-     - passed, 8,371 checks
+     - passed, 8,370 design checks and 1 stimulus check
      - ``cable_delay`` passed
    * - ``eqr_demod`` (one tone)
-     - passed, 18,651 checks
+     - passed, 18,650 design checks and 1 stimulus check
      - ``band_edge`` passed
    * - ``eqr_integrator`` (one tone)
-     - passed, 25,801 checks
+     - passed, 25,806 design checks and 3 stimulus checks
      - ``early_first_cycle`` passed
    * - ``eqr_discriminator`` (one tone)
-     - passed, 88,138 checks
+     - passed, 88,128 design checks and 10 stimulus checks
      - ``disc_edges`` passed
 
-Every row comes from ``make netlist-reset-<unit>`` and ``make
-netlist-top-<unit>``, the two steps of ``make netlist-test`` for one unit,
-with ``NETLIST_WORK`` set to the build that holds the netlist. Every netlist is
-of the present RTL. The sequencer's, the discriminator's and the integrator's
-are the synthesis of their layout runs (``make pnr PNR_UNITS=<unit>``), and
-the link's is the netlist of its completed layout. The host's, the stream's,
-the front's and the demodulator's come from ``make synth SYN_VARIANT=<unit>
-EQR_TOP=<unit>``, the front and the demodulator at one tone. That front
-synthesis gave 77,772 cells, setup +1.159 ns slow and +1.934 ns fast, and
-hold -0.086 ns fast on 511 stage-4 lane outputs before any hold repair.
-
-The counts in the table were taken before the stimulus checks were counted
-apart, and they include them. The link, front and demodulator testbenches
-have one stimulus check each, the integrator's has three and the
-discriminator's ten. The integrator's count also predates the check that the
-sums fit ACC_W.
-
-With the present testbenches, ``make netlist-reset-<unit>`` passes the
-demodulator's netlist (18,650 design checks and one stimulus check) and the
-front's (8,370 and one), each the synthesis of a layout run of the present
-RTL (``make pnr PNR_UNITS=<unit>``), and the host's netlist from ``make
-synth`` (12,471 checks). On the RTL,
-``make netlist-rtl-<unit>`` passes the testbenches of the demodulator (18,650
-design checks and one stimulus check), the front (8,370 and one), the
-integrator (25,806 and three), the discriminator (88,128 and ten), the link
-(492 and one) and the host (12,471 checks).
+The table comes from one run of ``make netlist-test`` with ``NETLIST_WORK``
+naming a folder that holds all eight netlists, every one of the present RTL.
+The front's and the demodulator's are the synthesis step of their layout runs
+(``make pnr PNR_UNITS=<unit>``, 77,772 and 84,354 cells). The others come
+from ``make synth SYN_VARIANT=<unit> EQR_TOP=<unit>``, the integrator and the
+discriminator at one tone: 28,417 cells for the sequencer, 25,858 for the
+host, 24,796 for the stream, 18,786 for the link, 15,738 for the integrator
+and 30,022 for the discriminator, with the SRAM macros counted. None of these
+syntheses has negative setup slack at either corner before placement. The run
+took 37 minutes.
 
 Proposed format changes
 -----------------------
