@@ -130,6 +130,7 @@ netlist-test` also needs Icarus Verilog, and the equivalence check of a mutant
 | Timing of `eqr_integrator` before placement, one tone, 80 MHz, with the unit port budgets | no negative slack | 15,736 cells and 2 SRAM macros, setup +1.030 ns slow and +2.330 ns fast, `integ_busy_o` +3.138 ns slow, hold -0.797 ns slow and -0.189 ns fast before hold repair | `make synth SYN_VARIANT=integ1 EQR_TOP=eqr_integrator EQR_NUM_TONES=1` |
 | Layout of `eqr_sequencer`, default build, present RTL | routed, no DRC, no negative slack at either corner | 30,887 cells and 1 SRAM macro, 0 router DRC violations, setup -0.758 ns slow (11 endpoints at unit ports, worst the program memory read data to `seq_host_prog_rdata_o`) and +1.293 ns fast, hold +0.317 ns slow and +0.194 ns fast, 1 h 42 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_sequencer`) |
 | Layout of `eqr_host`, default build, present RTL | routed, no DRC, no negative slack at either corner | 36,384 cells, 0 router DRC violations, setup -0.788 ns slow (61 endpoints, worst `seq_host_prog_rdata_i` into the APB read data) and +0.636 ns fast, hold +0.470 ns slow and +0.193 ns fast, 1 h 13 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_host`) |
+| Layout of `eqr_acq_front`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 48,796 cells, 0 router DRC violations, setup -0.243 ns slow (27 endpoints from `seq_acq_win_valid_i` into the window queue) and +1.472 ns fast, hold +0.442 ns slow and +0.176 ns fast, 1 h 32 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_acq_front`) |
 | Layout of `eqr_integrator`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 19,052 cells and 2 SRAM macros, 0 router DRC violations, setup +0.535 ns slow and +1.629 ns fast, hold +0.470 ns slow and +0.193 ns fast, 1 h 19 min, met | `make pnr` (`PNR_UNITS=eqr_integrator`) |
 | Layout of `eqr_discriminator`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 30,820 cells, 0 router DRC violations, setup +0.432 ns slow and +1.768 ns fast, hold +0.479 ns slow and +0.197 ns fast, 1 h 10 min, met | `make pnr` (`PNR_UNITS=eqr_discriminator`) |
 | Layout of `eqr_link`, default build, present RTL | routed, no DRC, no negative slack at either corner | 24,669 cells, 0 router DRC violations, setup -0.070 ns slow (12 endpoints from `seq_link_pop_i`) and +1.778 ns fast, hold +0.457 ns slow and +0.190 ns fast, 2 h 28 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_link`) |
