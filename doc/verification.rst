@@ -1167,22 +1167,23 @@ At ``-O0`` the build took 70 s of CPU time, but the same scenario ran for
 Stage times
 ^^^^^^^^^^^
 
-Four runs of the whole of ``.ci/run`` have been timed to their end, each on
-a clean clone with an empty HOME, and the first three passed. On the CI
-machine, with eight cores, it took 2,131 s (36 minutes). Pinned to two cores
-of an 8-core machine with ``taskset -c 0,1``, it took 6,726 s (112 minutes),
-within the two hours that a two-core machine allows. The other six cores of that
-machine ran two layouts and several testbench builds throughout, so the pinned
-run shared memory bandwidth and disk with them, and its time is an upper
-figure. Of the 112 minutes, the 34 mutant copies that CI then ran took 39, one
-at a time. A later run, on eight cores with 116 scenarios in the default
-suite, took 3,348 s (56 minutes), with a layout run beside it for its first
-10 minutes and a netlist test for its first 20. The latest run, with 139
-scenarios in the default suite, took 1,934 s (32 minutes) on eight cores that
-it shared with two layout runs throughout. Its suite of the default build
-simulated in 200 s and the range ends in 189 s, and the 35 mutant copies,
-four at a time, took 2,317 s of run time between them. Apart from the
-mutants, which were all killed, its outcome is not recorded here.
+Five runs of the whole of ``.ci/run`` have been timed to their end, each on
+a clean clone with an empty HOME. On the CI machine, with eight cores, it took
+2,131 s (36 minutes). Pinned to two cores of an 8-core machine with
+``taskset -c 0,1``, it took 6,726 s (112 minutes), within the two hours that a
+two-core machine allows. The other six cores of that machine ran two layouts
+and several testbench builds throughout, so the pinned run shared memory
+bandwidth and disk with them, and its time is an upper figure. Of the 112
+minutes, the 34 mutant copies that CI then ran took 39, one at a time. A later
+run, on eight cores with 116 scenarios in the default suite, took 3,348 s
+(56 minutes), with a layout run beside it for its first 10 minutes and a
+netlist test for its first 20. The next, with 139 scenarios, took 1,934 s
+(32 minutes) on eight cores that it shared with two layout runs throughout.
+The latest run passed. It had 149 scenarios in the default suite and one
+listed as known failing, and took 1,563 s (26 minutes) on eight cores that it
+shared with one layout run throughout. Its suite of the default build
+simulated in 216 s and the range ends in 196 s, and the 35 mutant copies, four
+at a time, took 1,666 s of run time between them, every one killed.
 
 The stages below were timed one at a time on an 8-core machine that was
 shared with two layout runs and other builds (load average between 15 and
