@@ -1183,7 +1183,7 @@ The latest run passed. It had 149 scenarios in the default suite and one
 listed as known failing, and took 1,563 s (26 minutes) on eight cores that it
 shared with one layout run throughout. Its suite of the default build
 simulated in 216 s and the range ends in 196 s, and the 35 mutant copies, four
-at a time, took 1,666 s of run time between them, every one killed.
+at a time, took 1,677 s of run time between them, every one killed.
 
 The stages below were timed one at a time on an 8-core machine that was
 shared with two layout runs and other builds (load average between 15 and
