@@ -1322,6 +1322,18 @@ other builds and ran with four cores, two runs at a time.
      - RTL
      - Wall time
      - Outcome
+   * - ``eqr_demod``, one tone
+     - present RTL, half of each layer held back in global routing
+     - 2 h 48 min, completed
+     - No router DRC violation. Setup +0.216 ns slow and +1.821 ns fast,
+       hold +0.460 ns slow and +0.193 ns fast. 82,825 cells, 922,690 um2 at
+       32% utilization. Global routing had no overflow, with Metal2 and
+       Metal3 at 38%, and left -0.00 ns after its repair. Detailed routing
+       took 2 h 13 min: 52,378 violations after the first pass, 25,573 and
+       24,575 after the next two, 1,749 after the fourth and none after the
+       sixth, then antenna repair with its own routing passes. The worst IR
+       drop on VDD was 0.166 V. It shared the machine with the front's layout
+       for its first 1 h 32 min and with a CI run later.
    * - ``eqr_acq_front``, one tone
      - present RTL, half of each layer held back in global routing
      - 1 h 32 min, completed

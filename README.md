@@ -130,6 +130,7 @@ netlist-test` also needs Icarus Verilog, and the equivalence check of a mutant
 | Timing of `eqr_integrator` before placement, one tone, 80 MHz, with the unit port budgets | no negative slack | 15,736 cells and 2 SRAM macros, setup +1.030 ns slow and +2.330 ns fast, `integ_busy_o` +3.138 ns slow, hold -0.797 ns slow and -0.189 ns fast before hold repair | `make synth SYN_VARIANT=integ1 EQR_TOP=eqr_integrator EQR_NUM_TONES=1` |
 | Layout of `eqr_sequencer`, default build, present RTL | routed, no DRC, no negative slack at either corner | 30,887 cells and 1 SRAM macro, 0 router DRC violations, setup -0.758 ns slow (11 endpoints at unit ports, worst the program memory read data to `seq_host_prog_rdata_o`) and +1.293 ns fast, hold +0.317 ns slow and +0.194 ns fast, 1 h 42 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_sequencer`) |
 | Layout of `eqr_host`, default build, present RTL | routed, no DRC, no negative slack at either corner | 36,384 cells, 0 router DRC violations, setup -0.788 ns slow (61 endpoints, worst `seq_host_prog_rdata_i` into the APB read data) and +0.636 ns fast, hold +0.470 ns slow and +0.193 ns fast, 1 h 13 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_host`) |
+| Layout of `eqr_demod`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 82,825 cells, 0 router DRC violations, setup +0.216 ns slow and +1.821 ns fast, hold +0.460 ns slow and +0.193 ns fast, 2 h 48 min, met | `make pnr` (`PNR_UNITS=eqr_demod`) |
 | Layout of `eqr_acq_front`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 48,796 cells, 0 router DRC violations, setup -0.243 ns slow (27 endpoints from `seq_acq_win_valid_i` into the window queue) and +1.472 ns fast, hold +0.442 ns slow and +0.176 ns fast, 1 h 32 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_acq_front`) |
 | Layout of `eqr_integrator`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 19,052 cells and 2 SRAM macros, 0 router DRC violations, setup +0.535 ns slow and +1.629 ns fast, hold +0.470 ns slow and +0.193 ns fast, 1 h 19 min, met | `make pnr` (`PNR_UNITS=eqr_integrator`) |
 | Layout of `eqr_discriminator`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 30,820 cells, 0 router DRC violations, setup +0.432 ns slow and +1.768 ns fast, hold +0.479 ns slow and +0.197 ns fast, 1 h 10 min, met | `make pnr` (`PNR_UNITS=eqr_discriminator`) |
@@ -144,7 +145,7 @@ microarchitecture document, section Synthesis results.
 ## Known issues
 
 The block is not ready for release, because it misses its area budgets and
-only two of its eight units have a layout of the present RTL that meets
+only three of its eight units have a layout of the present RTL that meets
 sign-off, as the first three items say. No data corruption or hang is known,
 and no test fails outside this list. One scenario is listed as known failing
 (`TB_KNOWN_FAILING` in `dv/tb.mk`), and the item on null window causes below
@@ -174,44 +175,52 @@ gives its reason.
   failing endpoint. These figures are of the RTL before the fixes of the
   joined BRANCH, the discarded COLLISION window and GUARD, and `make synth`
   has not been run on the present RTL.
-- `make pnr` fails, and `make netlist-test` has been run unit by unit on
-  netlists of the present RTL. Of the present RTL, the integrator's and the
-  discriminator's layouts at one tone (`make pnr PNR_UNITS=eqr_integrator`,
-  `make pnr PNR_UNITS=eqr_discriminator`) meet sign-off: every net routed,
-  no router DRC violation and no negative setup or hold slack at either
-  corner. Their detailed routing needed six to nine passes to reach zero
-  violations, and the earlier integrator runs that were stopped after two or
-  three passes, at 7,206 to 8,466 violations, were stopped too soon. The
-  link's layout (default build) routed with no DRC violation and met hold,
-  and missed setup at the slow corner by 0.070 ns on 12 paths from
-  `seq_link_pop_i` into the registered queue heads, which get 3.0 ns of the
-  cycle after the sequencer's peer WAIT compare. The sequencer's third
-  layout (default build) routed with no DRC violation and met hold, and
-  missed setup at the slow corner by 0.758 ns on 11 unit-port paths: the
-  program memory's read data straight to `seq_host_prog_rdata_o`, a result
-  input into the memory enable, two output registers and the LATE compare
-  (next item). Its first, of earlier RTL, and its second, which held back
-  half of each routing layer, were stopped. The host's third layout routed with no DRC violation and
-  met hold, and missed setup at the slow corner by 0.788 ns on 61 paths,
-  worst from `seq_host_prog_rdata_i` into the APB read data register, which
-  the sequencer drives from its program memory without a register. The
-  stream's two
-  layouts, with 4-entry result queues and the 17.5 um core margin, stopped
-  with 24 Metal3 spacing violations at the east-edge pins, and no stream
-  layout has run with the 20 um margin that cleared the same fault in the
-  link's. The front's two layouts at one tone were of earlier RTL and were
-  stopped in detailed routing after two passes. The demodulator (84,354
-  cells at one tone) has not been laid out. `make synth` of the full build
-  has not been run on the present RTL (item above). Each unit's runs, with
-  wall times, are in the microarchitecture document, section Layout.
+- `make pnr` fails. `make netlist-test` passes on netlists of the present RTL
+  of all eight units. Of the present RTL, the demodulator's, the
+  integrator's and the discriminator's layouts at one tone (`make pnr
+  PNR_UNITS=eqr_demod`, and the same for the other two) meet sign-off: every
+  net routed, no router DRC violation and no negative setup or hold slack at
+  either corner. The other five miss, each after two or more attempts, and
+  their best figures are these:
+  - The link's layout (default build) routed with no DRC violation and met
+    hold, and missed setup at the slow corner by 0.070 ns on 12 paths from
+    `seq_link_pop_i` into the registered queue heads, which get 3.0 ns of the
+    cycle after the sequencer's peer WAIT compare.
+  - The sequencer's third layout (default build) routed with no DRC violation
+    and met hold, and missed setup at the slow corner by 0.758 ns on 11
+    unit-port paths: the program memory's read data straight to
+    `seq_host_prog_rdata_o`, a result input into the memory enable, two
+    output registers and the LATE compare (next item). Its first, of earlier
+    RTL, and its second, which held back half of each routing layer, were
+    stopped.
+  - The host's third layout routed with no DRC violation and met hold, and
+    missed setup at the slow corner by 0.788 ns on 61 paths, worst from
+    `seq_host_prog_rdata_i` into the APB read data register, which the
+    sequencer drives from its program memory without a register.
+  - The front's third layout (one tone), the first of the present RTL, routed
+    with no DRC violation and met hold, and missed setup at the slow corner
+    by 0.243 ns on 27 paths from `seq_acq_win_valid_i` into the window
+    queue's first arm stage (next item). Its first two, of earlier RTL, were
+    stopped in detailed routing.
+  - No layout of the present stream has completed. Two with the 17.5 um core
+    margin stopped with 24 Metal3 spacing violations at the east-edge pins,
+    and one with the 20 um margin, whose global routing overflowed on 2,566
+    edges, was cut off by a shutdown of the machine. Its last completed
+    layout, with 4-entry result queues, missed hold by 0.055 ns slow and
+    0.049 ns fast.
+
+  The demodulator's layout had a worst IR drop of 0.166 V on VDD. Each
+  unit's runs, with wall times, are in the microarchitecture document,
+  section Layout.
 - The sequencer's MEASURE outputs to the front and the stream depend on the
   LATE compare of the top-level input `ts_i`, which has the top's 5 ns input
   delay, and pass combinationally through the sequencer. Against the unit
   port budgets the RTL before the joined BRANCH fix had +1.839 ns on
   `seq_acq_win_valid_o` before placement. The present RTL's third layout
   had -0.946 ns there after global routing and -0.169 ns after detailed
-  routing. The specification takes LATE from the port timestamp of the
-  execute cycle, so it cannot be registered.
+  routing, and the front's layout missed its 2.5 ns share of the cycle on
+  `seq_acq_win_valid_i` by 0.243 ns. The specification takes LATE from the
+  port timestamp of the execute cycle, so it cannot be registered.
 - A window armed in the cycle in which a host stop or an abort takes effect,
   one cycle before a timebase jump, retires as a TIMEBASE null window where
   the interface specification (section Null windows) makes it ABORTED,
