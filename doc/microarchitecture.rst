@@ -478,10 +478,9 @@ above), so the busy flags now get 4.0 ns and the host 7.0 ns of the cycle.
 Full build
 ~~~~~~~~~~
 
-``make synth`` of the full default build took 35 minutes on the RTL before
-the fixes of the joined BRANCH, the discarded COLLISION window and GUARD,
-25 of them in Yosys (16 minutes of processor time), on a machine shared with a
-CI run. Every multiplier is Booth-encoded. The cells per unit:
+``make synth`` of the full default build took 9 minutes on the present RTL,
+on a machine with no other run. Every multiplier is Booth-encoded. The cells
+per unit:
 
 .. list-table::
    :header-rows: 1
@@ -490,8 +489,8 @@ CI run. Every multiplier is Booth-encoded. The cells per unit:
      - Cells
      - Area (um2)
    * - ``u_acq_front``
-     - 79,659
-     - 1,025,916
+     - 79,879
+     - 1,029,480
    * - ``u_demod``
      - 657,032
      - 7,774,517
@@ -499,26 +498,26 @@ CI run. Every multiplier is Booth-encoded. The cells per unit:
      - 126,937
      - 1,417,540
    * - ``u_discriminator``
-     - 236,117
-     - 2,895,699
+     - 235,949
+     - 2,893,289
    * - ``u_sequencer``
-     - 30,109
-     - 403,040
+     - 28,358
+     - 390,746
    * - ``u_host``
      - 25,551
      - 610,566
    * - ``u_stream``
-     - 24,805
-     - 693,034
+     - 24,624
+     - 695,198
    * - ``u_link``
-     - 18,634
-     - 384,785
+     - 19,060
+     - 382,441
    * - ``u_reset_sync``
      - 3
      - 105
    * - total
-     - 1,198,847
-     - 17,537,636 with the macros
+     - 1,197,393
+     - 17,525,340 with the macros
 
 The 23 SRAM macros (1 x 1P 1024x64, 16 x 1P 256x64 and 6 x 2P 256x32) take
 2,332,434 um2 of that area. The total is above the architecture's budget of
@@ -535,31 +534,30 @@ discriminator (29,500 per tone) are above theirs.
    * - Setup, slow corner
      - +1.516
      - 0
-     - ``corr_xi_s2`` into the correction products ``corr_ii_s3`` and
-       ``corr_qi_s3`` of the front (the ten worst paths, +1.516 to +1.940)
+     - ``corr_xi_s2`` into the correction products ``corr_ii_s3`` of the
+       front
    * - Setup, fast corner
-     - +5.719
+     - +5.626
      - 0
-     - ``ts_i`` into the sequencer's ``state_exec_tref`` and trigger
-       output registers
+     - ``ts_i`` into the sequencer's ``state_host_next_shot_o`` register
    * - Hold, slow corner
      - -0.728
-     - 1,451
+     - 1,447
      - ``u_host/u_apb/host_seq_prog_o`` into the program SRAM's ``A_DIN``
    * - Hold, fast corner
      - -0.273
-     - 1,583
+     - 1,579
      - the same path, on each of the ten worst
 
 Hold is repaired after clock tree synthesis and is negative here by
 construction. Through the unit ports the register-to-register slack at the
 slow corner is +7.082 ns from the front's stage-4 lanes into the mixer
-products, +6.017 ns from the host's ``cfg_disc`` into the discriminator's
-``x_s9``, and ``m_axis_tready`` has +5.596 ns. The earlier run of this
-section, on RTL before the per-tone lane copies and the area work, had
-1,695,666 cells and setup -7.732 ns at the slow corner, on the mixer products
-from the front's unbuffered stage-4 lanes and on the trigger queue from
-``ts_i``.
+products, +6.104 ns from the host's ``cfg_disc`` into the discriminator's
+``x_s9`` and +6.968 ns from the link's queue heads into the trigger queue,
+and ``m_axis_tready`` has +5.452 ns. The earlier run of this section, on RTL
+before the per-tone lane copies and the area work, had 1,695,666 cells and
+setup -7.732 ns at the slow corner, on the mixer products from the front's
+unbuffered stage-4 lanes and on the trigger queue from ``ts_i``.
 
 Unit runs
 ~~~~~~~~~
