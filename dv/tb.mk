@@ -10,7 +10,7 @@ EXCLUDE ?=
 
 # Scenarios that fail for a reason given in the README's known issues. A whole-suite run leaves
 # them out, then runs them and prints their result without failing.
-TB_KNOWN_FAILING ?= null_rule_stop_arm_jump
+TB_KNOWN_FAILING ?=
 
 tb_comma := ,
 tb_space := $(subst ,, )

@@ -100,6 +100,7 @@ module eqr_acq_window
   logic                           arm_left_now_b;
   logic                           arm_collide_b;
   logic                           arm_jump_b;
+  logic                           arm_jump_first_b;
   logic                           arm_discard_b;
   logic                           arm_null_timebase_b;
   logic                           arm_null_aborted_b;
@@ -186,7 +187,7 @@ module eqr_acq_window
       arm_abort_a       <= 1'b0;
     end else if (push) begin
       arm_timebase_a <= tb_jump_s1_i || tb_jump_s2_i;
-      arm_abort_a    <= seq_acq_flush_i;
+      arm_abort_a    <= seq_acq_flush_i && !(tb_jump_s1_i || tb_jump_s2_i);
 
       arm_desc_a.offset <= seq_acq_win_i.offset;
       arm_desc_a.length <= seq_acq_win_i.length;
@@ -269,8 +270,8 @@ module eqr_acq_window
         arm_entry_b.left    <= arm_left_a;
         arm_entry_b.is_null <= 1'b0;
         arm_entry_b.cause   <= '0;
-        arm_timebase_b      <= arm_timebase_a || tb_jump_s1_i;
-        arm_abort_b         <= arm_abort_a || seq_acq_flush_i;
+        arm_timebase_b      <= arm_timebase_a || (tb_jump_s1_i && !arm_abort_a);
+        arm_abort_b         <= arm_abort_a || (seq_acq_flush_i && !arm_timebase_a && !tb_jump_s1_i);
       end
     end
   end
@@ -281,15 +282,20 @@ module eqr_acq_window
   // A collision wins over a flush or a jump seen in this stage, because the window counts as judged
   // at its MEASURE two cycles earlier. A jump in or before the MEASURE cycle has cleared the stored
   // end by now, so it never meets a collision here.
+  //
+  // Otherwise give the window the cause of whichever of a jump and a discard made it null first, as
+  // the queue does. Each stage sets its timebase or abort flag only while the other is clear, and a
+  // jump and a flush in the same cycle make it TIMEBASE.
   assign arm_left_now_b = seq_acq_trig_left_valid_i
       && (arm_entry_b.tag.shot == seq_acq_trig_left_shot_i);
   assign arm_collide_b = judge_valid_q
       && ({arm_entry_b.first_cycle, arm_entry_b.first_lane} <= judge_last_q);
   assign arm_jump_b = arm_timebase_b || tb_jump_s1_i;
+  assign arm_jump_first_b = arm_timebase_b || (tb_jump_s1_i && !arm_abort_b);
   assign arm_discard_b = arm_abort_b || (seq_acq_flush_i && !(arm_entry_b.left || arm_left_now_b));
   assign arm_null_collision_b = arm_collide_b;
-  assign arm_null_timebase_b = !arm_collide_b && arm_jump_b;
-  assign arm_null_aborted_b = !arm_collide_b && !arm_jump_b && arm_discard_b;
+  assign arm_null_timebase_b = !arm_collide_b && arm_jump_first_b;
+  assign arm_null_aborted_b = !arm_collide_b && !arm_jump_first_b && arm_discard_b;
   assign arm_real_b = arm_valid_b
       && !(arm_null_timebase_b || arm_null_aborted_b || arm_null_collision_b);
   assign arm_kept_b = arm_valid_b && !arm_collide_b && !arm_jump_b && !arm_abort_b;
