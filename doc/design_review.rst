@@ -98,8 +98,9 @@ First review
      - A backward timebase jump strands queued windows, which block new
        MEASUREs and later open undriven.
      - high
-     - A jump retires every queued window as a TIMEBASE null window, discards
-       queued triggers and aborts with cause TIMEBASE.
+     - A jump retires every queued window that is not already null as a
+       TIMEBASE null window, discards queued triggers and aborts with cause
+       TIMEBASE.
      - ``tb:timebase_jump``
    * - R11
      - The flag accumulator is never cleared and a repeat counter that reached

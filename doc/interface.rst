@@ -649,8 +649,8 @@ Timebase jumps
 At a timebase jump the block:
 
 * flags the open window, if any, TIMEBASE, and lets it run to its length;
-* retires every queued window as a TIMEBASE null window, except a window
-  already judged COLLISION, which keeps that cause;
+* retires every queued window that is not already null as a TIMEBASE null
+  window (a null window keeps its cause, see `Null windows`_);
 * discards every queued trigger and, if the program is running, aborts it with
   cause TIMEBASE;
 * empties every peer receive queue and restarts the sequence check of every
