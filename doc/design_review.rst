@@ -983,9 +983,8 @@ samples, J the jump cycle and W0 a window from before the jump.
      - low
      - A null window keeps the cause it gets first, and a discard and a jump
        that would make a window null in the same cycle make it TIMEBASE.
-     - ``tb:null_rule_stop_jump``. A window armed in the cycle in which
-       the stop takes effect, J - 1, fails (``tb:null_rule_stop_arm_jump``,
-       listed as a known issue)
+     - ``tb:null_rule_stop_jump``, and ``tb:null_rule_stop_arm_jump`` for
+       a window armed in the cycle in which the stop takes effect, J - 1
    * - W6
      - A host stop discards the trigger of a window judged COLLISION at its
        MEASURE. Abort and stop makes every window whose trigger is discarded

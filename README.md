@@ -147,9 +147,7 @@ microarchitecture document, section Synthesis results.
 The block is not ready for release, because it misses its area budgets and
 only three of its eight units have a layout of the present RTL that meets
 sign-off, as the first three items say. No data corruption or hang is known,
-and no test fails outside this list. One scenario is listed as known failing
-(`TB_KNOWN_FAILING` in `dv/tb.mk`), and the item on null window causes below
-gives its reason.
+and no test fails.
 
 - The demodulator and the discriminator are over their area budgets in the
   Eder-QRS architecture, section Budgets, after three attempts at the
@@ -219,17 +217,6 @@ gives its reason.
   routing, and the front's layout missed its 2.5 ns share of the cycle on
   `seq_acq_win_valid_i` by 0.243 ns. The specification takes LATE from the
   port timestamp of the execute cycle, so it cannot be registered.
-- A window armed in the cycle in which a host stop or an abort takes effect,
-  one cycle before a timebase jump, retires as a TIMEBASE null window where
-  the interface specification (section Null windows) makes it ABORTED,
-  because the stop makes it null before the jump does. The windows queued
-  ahead of it are ABORTED as specified. The window queue's arm stage lets a
-  jump win over a discard that it saw a cycle earlier. Both causes flag the
-  window and give it a null result, so no result is taken as clean, but its
-  cause flag differs. The scenario
-  `null_rule_stop_arm_jump` fails on it and is listed as known failing. The
-  RTL is not changed in this release, because the front's layout is of the
-  present RTL.
 - The testbench leaves IRQ_STATUS and the OUTLIER and GUARD counters
   unchecked after a result that the model does not follow (one with
   TIMEBASE, or one whose window read a kernel entry never written since
