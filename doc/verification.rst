@@ -50,7 +50,21 @@ Tests
        of a COLLISION window behind a kept window to three cycles after it. No
        abort or stop can put a flush in the MEASURE cycle itself, so that case
        accepts the window leaving either with the discarded windows or in its
-       own F + 1. Every case also compares the COLLISION output and the busy
+       own F + 1. A further 225 cases meet a window with a flush from four
+       cycles before a timebase jump to three cycles after it. The window is
+       armed in every cycle from five cycles before the earlier of the two up
+       to the last cycle in which a MEASURE can still execute, so the jump
+       reaches it in its push cycle, and either input in either arm stage, at
+       the queue head or behind it. It is alone, behind another window, behind a window whose
+       trigger has left and which the flush keeps, inside another window
+       (COLLISION when its MEASURE is before the jump cycle), or last of four
+       back to back. The expected cause and null event cycle of every window
+       follow from the rules of Null windows, Timebase jumps and Abort and
+       stop, with a flush input standing for an abort or stop that took
+       effect one cycle earlier and a jump at stage 1 for a jump on the port
+       one cycle earlier. Windows armed after a stop takes effect or after the
+       discard cycle of a jump are not run, because the specification has no MEASURE
+       there. Every case also compares the COLLISION output and the busy
        flag in every cycle with the lifetimes of its windows. COLLISION must
        pulse once in the cycle in which each COLLISION window leaves, one
        cycle before the counter adds it, and never for another null window.

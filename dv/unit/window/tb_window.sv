@@ -7,6 +7,7 @@ module tb_window;
   localparam int CAUSE_ABORTED = 2;
   localparam int CAUSE_TIMEBASE = 4;
   localparam int CASE_CYCLES = 300;
+  localparam int NEVER = 1 << 30;
 
   // The counter adds a COLLISION window in the cycle after it leaves the queue. The front
   // registers the queue's pulse once on its way to the counter, so the pulse is due in the leave
@@ -20,6 +21,14 @@ module tb_window;
     int length;
     int shot;
   } arm_t;
+
+  typedef enum {
+    ALONE,
+    BEHIND,
+    BEHIND_KEPT,
+    INSIDE,
+    RUN
+  } layout_t;
 
   typedef struct {
     int cycle;
@@ -236,6 +245,84 @@ module tb_window;
     end
   endtask
 
+  // Sample numbers of an armed window's first and last samples
+  function automatic int first_sample(int shot);
+    arm_t arm = arms[arm_index(shot)];
+    return 4 * (arm.trigger + int'(delay_cycles)) + arm.offset + int'(delay_samples);
+  endfunction
+
+  function automatic int last_sample(int shot);
+    return first_sample(shot) + 4 * arms[arm_index(shot)].length - 1;
+  endfunction
+
+  // Work out the exit of every window of a case with one flush and one jump
+  // A flush in cycle f stands for an abort or a stop that took effect in f - 1. It discards the
+  // windows of MEASUREs up to f - 1 whose triggers have not left, and makes them null in f + 1. A
+  // jump seen at stage 1 in cycle j was on the port in j - 1. It reaches the windows of MEASUREs
+  // up to its discard cycle j + 1, and makes them null in j + 1. Each window keeps the cause it
+  // gets first, a tie goes to TIMEBASE, and a window leaves at the head one per cycle.
+  task automatic expect_order(int flush_cycle, int jump_cycle);
+    int newest_last = -1;
+    int ahead_leave = 0;
+    foreach (arms[i]) begin
+      int measure = arms[i].at;
+      int shot = arms[i].shot;
+      int discard_null = NEVER;
+      int jump_null = NEVER;
+      int null_cycle;
+      int leave;
+      int cause;
+      bit kept = 1'b0;
+      bit collided;
+
+      // Judge the window at its MEASURE, against no end from the jump cycle on
+      collided = measure < jump_cycle - 1 && newest_last >= 0 && first_sample(shot) <= newest_last;
+      if (!collided) newest_last = last_sample(shot);
+
+      // Find the cycle in which each input makes the window null
+      foreach (left_at[k]) if (left_shots[k] == shot && left_at[k] < flush_cycle) kept = 1'b1;
+      if (!kept && measure < flush_cycle) discard_null = flush_cycle + 1;
+      if (measure <= jump_cycle + 1) jump_null = jump_cycle + 1;
+      null_cycle = (discard_null < jump_null) ? discard_null : jump_null;
+      if (null_cycle == NEVER) fail($sformatf("case plan leaves shot %0d real", shot));
+
+      // Take the first cause and the first cycle at the head
+      if (collided) cause = CAUSE_COLLISION;
+      else if (jump_null <= discard_null) cause = CAUSE_TIMEBASE;
+      else cause = CAUSE_ABORTED;
+      leave = measure + 3;
+      if (null_cycle > leave) leave = null_cycle;
+      if (ahead_leave + 1 > leave) leave = ahead_leave + 1;
+      ahead_leave = leave;
+
+      expect_null(shot, cause, leave + 1);
+    end
+  endtask
+
+  function automatic string stage_name(int age);
+    if (age < 0) return "not yet armed";
+    if (age == 0) return "in its push cycle";
+    if (age == 1) return "in arm stage a";
+    if (age == 2) return "in arm stage b";
+    return $sformatf("queued %0d cycles after its push", age);
+  endfunction
+
+  function automatic string layout_name(layout_t layout);
+    case (layout)
+      BEHIND: return "W behind A";
+      BEHIND_KEPT: return "W behind kept A";
+      INSIDE: return "W inside A";
+      RUN: return "run of four";
+      default: return "W alone";
+    endcase
+  endfunction
+
+  function automatic string order_name(int lag);
+    if (lag < 0) return $sformatf("%0d before the jump", -lag);
+    if (lag > 0) return $sformatf("%0d after the jump", lag);
+    return "with the jump";
+  endfunction
+
   function automatic int pulse_cycle(life_t life);
     return life.leave + 1 - COLLISION_AHEAD;
   endfunction
@@ -315,6 +402,62 @@ module tb_window;
   task automatic end_case();
     check_status();
     if (failures == case_start_failures) $display("window-test: %s passed", case_name);
+  endtask
+
+  // Meet W with a flush and a jump in every order
+  task automatic run_order_cases();
+    // W meets a flush from 4 cycles before a jump to 3 cycles after it. It is armed in every cycle
+    // from 5 cycles before the earlier input up to the last one in which a MEASURE can execute,
+    // which is before a stop takes effect and no later than the discard cycle of a jump. W stands
+    // alone, behind A, behind A whose trigger has left, or inside A, or ends a run of four whose
+    // second window is inside the first. Every window starts long after the case, so it leaves as
+    // null.
+    for (int lag = -4; lag <= 3; lag++) begin
+      int jump_cycle = 100;
+      int flush_cycle = jump_cycle + lag;
+      int latest = (flush_cycle - 1 < jump_cycle + 1) ? flush_cycle - 1 : jump_cycle + 1;
+      int earliest = ((flush_cycle < jump_cycle) ? flush_cycle : jump_cycle) - 5;
+      for (int measure = earliest; measure <= latest; measure++) begin
+        for (int index = 0; index <= int'(RUN); index++) begin
+          layout_t layout = layout_t'(index);
+          string   layout_text = layout_name(layout);
+          string   order_text = order_name(lag);
+          string   at_flush = stage_name(flush_cycle - measure);
+          string   at_jump = stage_name(jump_cycle - measure);
+          begin_case($sformatf(
+                     "%s, flush %s, W %s at the flush and %s at the jump",
+                     layout_text,
+                     order_text,
+                     at_flush,
+                     at_jump
+                     ), 0, 0);
+
+          // Arm the windows ahead of W
+          case (layout)
+            BEHIND, INSIDE: arms.push_back('{measure - 1, 2000, 0, 64, 1});
+            BEHIND_KEPT: begin
+              arms.push_back('{measure - 1, 2000, 0, 64, 1});
+              left_at.push_back(measure);
+              left_shots.push_back(1);
+            end
+            RUN: begin
+              arms.push_back('{measure - 3, 2000, 0, 64, 1});
+              arms.push_back('{measure - 2, 2032, 1, 32, 2});
+              arms.push_back('{measure - 1, 2100, 0, 32, 3});
+            end
+            default: ;
+          endcase
+
+          // Arm W and apply the flush and the jump
+          arms.push_back('{measure, (layout == INSIDE) ? 2040 : 2200, 2, 32, 4});
+          flush_at.push_back(flush_cycle);
+          jump_at.push_back(jump_cycle);
+          run_case();
+          expect_order(flush_cycle, jump_cycle);
+          end_case();
+        end
+      end
+    end
   endtask
 
   initial begin
@@ -449,6 +592,8 @@ module tb_window;
       else expect_null(2, CAUSE_COLLISION, 122);
       end_case();
     end
+
+    run_order_cases();
 
     $display("window-test: %0d checks, %0d failed", checks, failures);
     if (failures == 0) $display("window-test: PASSED");
