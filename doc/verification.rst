@@ -21,7 +21,17 @@ Tests
        guard and confidence levels at both ends of their fields, sequencer
        timing rules, the link's receive rules and port delays, and short
        end-to-end cases), and the model's own bit-true
-       result against its ideal result over a phase sweep
+       result against its ideal result over a phase sweep. The null-window
+       cases give the cause and the leave cycle of every window for a host
+       stop or an ORDER abort from 4 cycles before a timebase jump to 3
+       cycles after it, for the jump alone and for the stop alone, with
+       MEASUREs 0 to 9 cycles before the stop or the jump's discard cycle.
+       They include a COLLISION window, windows armed from the
+       jump cycle to the discard cycle, one inside another, a window whose
+       trigger left before the stop, a MEASURE stalled on the full window
+       queue, and a stop in a program restarted after the jump. Their
+       expected values are worked out by hand from the interface
+       specification
    * - ``make nco-test``
      - NCO bit-exact against an independent Python model of the tables and the
        correction, its error against exact sine and cosine, and the spur level

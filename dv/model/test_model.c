@@ -2712,6 +2712,303 @@ static void test_stop_at_jump(void) {
   }
 }
 
+/* Cause and leave cycle of every window around a discard and a timebase jump. Cycles are counted from the
+   jump cycle J, or from the same cycle when the clock runs on. The jump goes back, so that no window or
+   trigger comes due on the new timebase. A stop takes effect in S, or a TRIG after the fourth MEASURE for
+   the time of W0's trigger aborts ORDER in S. Windows W0 to W4 are armed by consecutive MEASUREs from
+   m0 = J + first. The expected values follow these rules of the interface specification:
+   - A MEASURE executes up to S or the discard cycle J + 2, whichever comes first. A stop in J + 2 loses to
+     the TIMEBASE abort, and one after it finds the program aborted. W4 finds all four entries taken, also
+     in a cycle in which one leaves, so it never executes.
+   - A discard makes its windows null in S + 2. A jump makes every queued window, and the window of every
+     MEASURE from J to J + 2, null in J + 2. A window keeps the cause it gets first and is TIMEBASE when
+     both fall in one cycle. COLLISION, given at the MEASURE, comes before either.
+   - A MEASURE before J judges its window against the newest queued window that is not null, and one from
+     J on judges it against no window armed before it.
+   - A trigger timed for S or earlier has reached the output register, so it is not discarded and its
+     window stays queued until the jump retires it.
+   - A null window leaves at the head no earlier than the cycle in which it becomes null (for COLLISION,
+     the cycle in which the discard or the jump makes the others null), 3 cycles after its MEASURE and one
+     cycle after the window ahead of it. Its null result is in the slots in the cycle after it leaves. */
+#define ORDER_JUMP_BACK 1000
+#define ORDER_WAIT 20
+#define ORDER_WINDOWS 5
+#define NO_STOP 99
+
+enum { DISCARD_BY_STOP, DISCARD_BY_ABORT };
+
+struct cause_order_case {
+  int program;
+  int jump;
+  int stop;
+  int first;
+  int collide;
+  int kept;
+  unsigned cause[ORDER_WINDOWS];
+  int leave[ORDER_WINDOWS];
+  unsigned abort_cause;
+  const char *title;
+};
+
+static const struct cause_order_case cause_order_cases[] = {
+    /* Stop 1 to 4 cycles before the jump: ABORTED from S + 2 */
+    {DISCARD_BY_STOP, 1, -4, -7, 0, 0, {FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED}, {-2, -1, 0, 1}, 0,
+     "stop in J - 4, MEASUREs 3 to 0 cycles before it"},
+    {DISCARD_BY_STOP, 1, -4, -4, 0, 0, {FLAG_ABORTED}, {-1}, 0, "stop in J - 4, single MEASURE in S"},
+    {DISCARD_BY_STOP, 1, -3, -6, 0, 0, {FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED}, {-1, 0, 1, 2}, 0,
+     "stop in J - 3, MEASUREs 3 to 0 cycles before it"},
+    {DISCARD_BY_STOP, 1, -2, -5, 0, 0, {FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED}, {0, 1, 2, 3}, 0,
+     "stop in J - 2, MEASUREs 3 to 0 cycles before it"},
+    {DISCARD_BY_STOP, 1, -2, -3, 0, 0, {FLAG_ABORTED, FLAG_ABORTED}, {0, 1}, 0,
+     "stop in J - 2, MEASUREs 1 and 0 cycles before it"},
+    {DISCARD_BY_STOP, 1, -1, -4, 0, 0, {FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED}, {1, 2, 3, 4}, 0,
+     "stop in J - 1, MEASUREs 3 to 0 cycles before it"},
+    {DISCARD_BY_STOP, 1, -1, -8, 0, 0, {FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED}, {1, 2, 3, 4}, 0,
+     "stop in J - 1, MEASUREs 7 to 4 cycles before it"},
+    {DISCARD_BY_STOP, 1, -1, -1, 0, 0, {FLAG_ABORTED}, {2}, 0, "stop in J - 1, single MEASURE in S"},
+
+    /* Stop in the jump cycle or after it: TIMEBASE from J + 2 */
+    {DISCARD_BY_STOP, 1, 0, -3, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE}, {2, 3, 4, 5}, 0,
+     "stop in J, MEASUREs 3 to 0 cycles before it"},
+    {DISCARD_BY_STOP, 1, 0, 0, 0, 0, {FLAG_TIMEBASE}, {3}, 0, "stop in J, single MEASURE in S"},
+    {DISCARD_BY_STOP, 1, 1, -2, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE}, {2, 3, 4, 5}, 0,
+     "stop in J + 1, MEASUREs 3 to 0 cycles before it"},
+    {DISCARD_BY_STOP, 1, 1, 0, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE}, {3, 4}, 0, "stop in J + 1, MEASUREs in J and S"},
+    {DISCARD_BY_STOP, 1, 2, -1, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE}, {2, 3, 4, 5},
+     EQR_ABORT_TIMEBASE, "stop in J + 2, MEASUREs 3 to 0 cycles before it"},
+    {DISCARD_BY_STOP, 1, 2, 1, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE}, {4, 5}, EQR_ABORT_TIMEBASE,
+     "stop in J + 2, MEASUREs in J + 1 and S"},
+    {DISCARD_BY_STOP, 1, 3, -1, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE}, {2, 3, 4, 5},
+     EQR_ABORT_TIMEBASE, "stop in J + 3 after the TIMEBASE abort, MEASUREs J - 1 to J + 2"},
+    {DISCARD_BY_STOP, 1, 3, -6, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE}, {2, 3, 4, 5},
+     EQR_ABORT_TIMEBASE, "stop in J + 3 after the TIMEBASE abort, MEASUREs J - 6 to J - 3"},
+
+    /* Jump alone, MEASUREs up to the discard cycle */
+    {DISCARD_BY_STOP, 1, NO_STOP, -7, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE},
+     {2, 3, 4, 5}, EQR_ABORT_TIMEBASE, "jump alone, MEASUREs J - 7 to J - 4"},
+    {DISCARD_BY_STOP, 1, NO_STOP, -2, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE},
+     {2, 3, 4, 5}, EQR_ABORT_TIMEBASE, "jump alone, MEASUREs J - 2 to J + 1, W4 stalled in J + 2"},
+    {DISCARD_BY_STOP, 1, NO_STOP, 0, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE}, {3, 4, 5},
+     EQR_ABORT_TIMEBASE, "jump alone, MEASUREs J to J + 2"},
+    {DISCARD_BY_STOP, 1, NO_STOP, 2, 0, 0, {FLAG_TIMEBASE}, {5}, EQR_ABORT_TIMEBASE,
+     "jump alone, single MEASURE in J + 2"},
+
+    /* Stop alone, for comparison with the stop in J */
+    {DISCARD_BY_STOP, 0, 0, -3, 0, 0, {FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED}, {2, 3, 4, 5}, 0,
+     "stop alone, MEASUREs 3 to 0 cycles before it"},
+    {DISCARD_BY_STOP, 0, 0, 0, 0, 0, {FLAG_ABORTED}, {3}, 0, "stop alone, single MEASURE in S"},
+
+    /* W1 starts inside W0 */
+    {DISCARD_BY_STOP, 1, -1, -4, 1, 0, {FLAG_ABORTED, FLAG_COLLISION, FLAG_ABORTED, FLAG_ABORTED}, {1, 2, 3, 4}, 0,
+     "COLLISION W1, stop in J - 1"},
+    {DISCARD_BY_STOP, 1, -2, -3, 1, 0, {FLAG_ABORTED, FLAG_COLLISION}, {0, 1}, 0, "COLLISION W1 armed in S = J - 2"},
+    {DISCARD_BY_STOP, 1, 0, -2, 1, 0, {FLAG_TIMEBASE, FLAG_COLLISION, FLAG_TIMEBASE}, {2, 3, 4}, 0,
+     "COLLISION W1, stop in J"},
+    {DISCARD_BY_STOP, 1, NO_STOP, -2, 1, 0, {FLAG_TIMEBASE, FLAG_COLLISION, FLAG_TIMEBASE, FLAG_TIMEBASE},
+     {2, 3, 4, 5}, EQR_ABORT_TIMEBASE, "COLLISION W1 armed in J - 1, jump alone"},
+    {DISCARD_BY_STOP, 1, NO_STOP, -1, 1, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE},
+     {2, 3, 4, 5}, EQR_ABORT_TIMEBASE, "W1 armed in J inside W0 from J - 1 is not judged"},
+    {DISCARD_BY_STOP, 1, NO_STOP, 0, 1, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE}, {3, 4, 5},
+     EQR_ABORT_TIMEBASE, "W1 armed in J + 1 inside W0 from J is not judged"},
+
+    /* W0's trigger leaves by S, so only the jump retires it, and the discarded windows wait behind it */
+    {DISCARD_BY_STOP, 1, -4, -7, 0, 1, {FLAG_TIMEBASE, FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED}, {2, 3, 4, 5}, 0,
+     "W0 trigger in J - 5, stop in J - 4"},
+    {DISCARD_BY_STOP, 1, -1, -4, 0, 1, {FLAG_TIMEBASE, FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED}, {2, 3, 4, 5}, 0,
+     "W0 trigger in J - 2, stop in J - 1"},
+    {DISCARD_BY_STOP, 1, -2, -4, 0, 1, {FLAG_TIMEBASE, FLAG_ABORTED, FLAG_ABORTED}, {2, 3, 4}, 0,
+     "W0 trigger in S = J - 2"},
+    {DISCARD_BY_STOP, 1, -2, -3, 0, 1, {FLAG_ABORTED, FLAG_ABORTED}, {0, 1}, 0,
+     "W0 trigger in S + 1 = J - 1 is discarded from the head"},
+
+    /* ORDER abort by a TRIG after W3 */
+    {DISCARD_BY_ABORT, 1, -4, -8, 0, 0, {FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED}, {-2, -1, 0, 1},
+     EQR_ABORT_ORDER, "ORDER abort in J - 4"},
+    {DISCARD_BY_ABORT, 1, -3, -7, 0, 0, {FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED}, {-1, 0, 1, 2},
+     EQR_ABORT_ORDER, "ORDER abort in J - 3"},
+    {DISCARD_BY_ABORT, 1, -2, -6, 0, 0, {FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED}, {0, 1, 2, 3},
+     EQR_ABORT_ORDER, "ORDER abort in J - 2"},
+    {DISCARD_BY_ABORT, 1, -1, -5, 0, 0, {FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED, FLAG_ABORTED}, {1, 2, 3, 4},
+     EQR_ABORT_ORDER, "ORDER abort in J - 1"},
+    {DISCARD_BY_ABORT, 1, 0, -4, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE}, {2, 3, 4, 5},
+     EQR_ABORT_ORDER, "ORDER abort in J"},
+    {DISCARD_BY_ABORT, 1, 1, -3, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE}, {2, 3, 4, 5},
+     EQR_ABORT_ORDER, "ORDER abort in J + 1"},
+    {DISCARD_BY_ABORT, 1, 2, -2, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE}, {2, 3, 4, 5},
+     EQR_ABORT_ORDER, "ORDER abort in J + 2 wins over the TIMEBASE abort"},
+    {DISCARD_BY_ABORT, 1, 3, -1, 0, 0, {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE}, {2, 3, 4, 5},
+     EQR_ABORT_TIMEBASE, "TRIG in J + 3 never executes"},
+};
+
+/* SETREF, WAITUNTIL, three SETs, five MEASUREs (four and the TRIG when aborting) and a long WAITUNTIL. The
+   SETs let the WAITUNTIL finish before a jump back, which it would not survive. */
+static void load_cause_order(const struct cause_order_case *oc) {
+  uint64_t program[14];
+  int count = 0;
+  int measures = oc->program == DISCARD_BY_ABORT ? 4 : 5;
+  program[count++] = setref_now(0);
+  program[count++] = waituntil(ORDER_WAIT);
+  for (int i = 0; i < 3; i++) program[count++] = set_reg(7, i);
+  for (int i = 0; i < measures; i++) {
+    int t = 300 + 100 * i;
+    if (i == 0 && oc->kept) t = ORDER_WAIT + 6;
+    if (i == 1 && oc->collide) t = 310;
+    program[count++] = measure_at(t, 0, i, 32);
+  }
+  if (oc->program == DISCARD_BY_ABORT) program[count++] = trig_tref(MARK_CHANNEL, 300);
+  program[count++] = waituntil(3000);
+  program[count++] = op_word(EQR_OP_HALT);
+  load_words(program, count);
+}
+
+static void test_cause_order(void) {
+  printf("windows: null-window cause of a discard and a timebase jump in every order\n");
+  for (int c = 0; c < (int)(sizeof(cause_order_cases) / sizeof(cause_order_cases[0])); c++) {
+    const struct cause_order_case *oc = &cause_order_cases[c];
+    char text[200];
+    start_from_reset();
+    load_calibration(0);
+
+    /* Put W0's first sample 20 cycles after its trigger, past the jump */
+    if (oc->kept) {
+      apb(1, EQR_DELAY, 20, NULL);
+      apb(1, EQR_CTRL, EQR_CTRL_SWAP, NULL);
+      run(10);
+    }
+    load_cause_order(oc);
+
+    /* SETREF runs in start + 3, the WAITUNTIL ends in start + 3 + ORDER_WAIT and W0 follows the SETs */
+    int64_t start_ts = start_program(0);
+    int64_t jump_ts = start_ts + 7 + ORDER_WAIT - oc->first;
+    int stopping = oc->program == DISCARD_BY_STOP && oc->stop != NO_STOP;
+    int low = stopping && oc->stop < 0 ? oc->stop : 0;
+    int high = stopping && oc->stop > 0 ? oc->stop : 0;
+    run((int)(jump_ts + low - bench_ts));
+
+    /* Jump and stop cycle by cycle, with the CTRL write completing the cycle before S */
+    int64_t jump_tick = -1;
+    for (int cycle = low; cycle <= high; cycle++) {
+      if (cycle == 0 && oc->jump) bench_ts -= ORDER_JUMP_BACK;
+      if (stopping && cycle == oc->stop)
+        apb(1, EQR_CTRL, EQR_CTRL_STOP, NULL);
+      else
+        run(1);
+      if (cycle == 0) jump_tick = eqr_m.tick;
+    }
+    run(60);
+
+    /* Leave cycles and null results */
+    for (int i = 0; i < ORDER_WINDOWS; i++) {
+      const struct window *w = eqr_window_at(i);
+      if (!oc->cause[i]) {
+        snprintf(text, sizeof text, "%s: W%d never armed", oc->title, i);
+        check(!w->used, text);
+        continue;
+      }
+      snprintf(text, sizeof text, "%s: W%d leaves in J%+d", oc->title, i, oc->leave[i]);
+      check_value(w->queue_left - jump_tick, oc->leave[i], text);
+      snprintf(text, sizeof text, "%s: W%d null result in the slots a cycle after it leaves", oc->title, i);
+      check_value(w->null_tick - w->queue_left, 1, text);
+    }
+
+    /* Records in shot order with their causes */
+    uint64_t beat0, beat1, mask0;
+    for (int i = 0; i < ORDER_WINDOWS && oc->cause[i]; i++) {
+      unsigned cause = oc->cause[i];
+      snprintf(text, sizeof text, "%s: W%d record %s", oc->title, i,
+               cause == FLAG_ABORTED ? "ABORTED" : cause == FLAG_TIMEBASE ? "TIMEBASE" : "COLLISION");
+      check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 8) & 0xFFFF) == (unsigned)i &&
+                ((beat0 >> 28) & 0x7FF) == cause && ((beat0 >> 24) & 3) == STATE_NONE && beat1 == 0,
+            text);
+    }
+    snprintf(text, sizeof text, "%s: no further record", oc->title);
+    check(!next_record(&beat0, &beat1, &mask0), text);
+
+    /* Program state */
+    uint32_t status = read_status();
+    if (oc->abort_cause) {
+      snprintf(text, sizeof text, "%s: program aborted, cause %u (STATUS 0x%05x)", oc->title, oc->abort_cause,
+               status);
+      check((status & 3) == EQR_STATE_ABORTED && ((status >> 4) & 15) == oc->abort_cause, text);
+    } else {
+      snprintf(text, sizeof text, "%s: program stopped (STATUS 0x%05x)", oc->title, status);
+      check((status & 3) == EQR_STATE_STOPPED, text);
+    }
+  }
+}
+
+/* A stop after the discard cycle of a jump, in a program started in J + 1. The first program arms W0 to W2 in
+   J - 3 to J - 1 and halts in J, so the jump retires them as TIMEBASE null windows in J + 2 and they leave in
+   J + 2 to J + 4. The TIMEBASE abort in J + 2 finds the second program not yet running, so its first
+   instruction arms W3 in J + 4, judged against no window from before the jump. A stop in S makes W3 an
+   ABORTED null window in S + 2, and it leaves no earlier than J + 7. */
+struct late_stop_case {
+  int stop;
+  int leave;
+};
+
+static const struct late_stop_case late_stop_cases[] = {{4, 7}, {5, 7}, {6, 8}, {8, 10}};
+
+static void test_stop_after_jump(void) {
+  printf("windows: stop after the discard cycle of a jump\n");
+  for (int c = 0; c < (int)(sizeof(late_stop_cases) / sizeof(late_stop_cases[0])); c++) {
+    const struct late_stop_case *lc = &late_stop_cases[c];
+    char text[160];
+    start_from_reset();
+    load_calibration(0);
+    uint64_t program[] = {
+        setref_now(0),
+        waituntil(ORDER_WAIT),
+        set_reg(7, 0),
+        set_reg(7, 1),
+        set_reg(7, 2),
+        measure_at(300, 0, 0, 32),
+        measure_at(400, 0, 1, 32),
+        measure_at(500, 0, 2, 32),
+        op_word(EQR_OP_HALT),
+        measure_at(300, 0, 3, 32),
+        waituntil(3000),
+        op_word(EQR_OP_HALT),
+    };
+    load_words(program, (int)(sizeof(program) / sizeof(program[0])));
+    int64_t start_ts = start_program(0);
+    apb(1, EQR_START_PC, 9, NULL);
+
+    /* Jump back in J = start + 10 + ORDER_WAIT, the HALT's cycle */
+    run((int)(start_ts + 10 + ORDER_WAIT - bench_ts));
+    bench_ts -= ORDER_JUMP_BACK;
+    run(1);
+    int64_t jump_tick = eqr_m.tick;
+
+    /* START write completes in J + 1, CTRL.STOP in S - 1 */
+    run(1);
+    apb(1, EQR_CTRL, EQR_CTRL_START, NULL);
+    run((int)(jump_tick + lc->stop - 1 - eqr_m.tick));
+    apb(1, EQR_CTRL, EQR_CTRL_STOP, NULL);
+    run(60);
+
+    static const unsigned causes[] = {FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_TIMEBASE, FLAG_ABORTED};
+    int leaves[] = {2, 3, 4, lc->leave};
+    uint64_t beat0, beat1, mask0;
+    for (int i = 0; i < 4; i++) {
+      snprintf(text, sizeof text, "stop in J + %d: W%d leaves in J + %d", lc->stop, i, leaves[i]);
+      check_value(eqr_window_at(i)->queue_left - jump_tick, leaves[i], text);
+    }
+    for (int i = 0; i < 4; i++) {
+      snprintf(text, sizeof text, "stop in J + %d: W%d record %s", lc->stop, i,
+               causes[i] == FLAG_ABORTED ? "ABORTED" : "TIMEBASE");
+      check(next_record(&beat0, &beat1, &mask0) && ((beat0 >> 8) & 0xFFFF) == (unsigned)i &&
+                ((beat0 >> 28) & 0x7FF) == causes[i] && beat1 == 0,
+            text);
+    }
+    snprintf(text, sizeof text, "stop in J + %d: no further record", lc->stop);
+    check(!next_record(&beat0, &beat1, &mask0), text);
+    uint32_t status = read_status();
+    snprintf(text, sizeof text, "stop in J + %d: second program stopped (STATUS 0x%05x)", lc->stop, status);
+    check((status & 3) == EQR_STATE_STOPPED, text);
+  }
+}
+
 /* ERROR is left open after the free outcome of a window at a jump, so irq_o is predicted only while ERROR
    is disabled */
 static void test_irq_with_error_open(void) {
@@ -2932,6 +3229,8 @@ int main(void) {
   test_free_outcome();
   test_free_outcome_behind_open();
   test_stop_at_jump();
+  test_cause_order();
+  test_stop_after_jump();
   test_irq_with_error_open();
   test_status_running_mask();
   test_bus_around_start();
