@@ -283,9 +283,9 @@ module eqr_acq_window
   // at its MEASURE two cycles earlier. A jump in or before the MEASURE cycle has cleared the stored
   // end by now, so it never meets a collision here.
   //
-  // Otherwise give the window the cause of whichever of a jump and a discard made it null first, as
-  // the queue does. Each stage sets its timebase or abort flag only while the other is clear, and a
-  // jump and a flush in the same cycle make it TIMEBASE.
+  // Otherwise give the window the cause of whichever of a jump and a flush made it null first, as
+  // the queue does. The push cycle takes a flush only without a jump, and stage a takes either only
+  // while the other is clear, so a jump and a flush in the same cycle make the window TIMEBASE.
   assign arm_left_now_b = seq_acq_trig_left_valid_i
       && (arm_entry_b.tag.shot == seq_acq_trig_left_shot_i);
   assign arm_collide_b = judge_valid_q
