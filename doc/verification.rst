@@ -1115,6 +1115,64 @@ own check, and against the whole top-level suite, as follows::
        ``window_flush_open``, in which three windows are queued with the
        head off slot 0, a PROGRAM abort keeps one, and the refilled shot
        after it comes out as a COLLISION null record.
+   * - P02
+     - The push stage of the window queue sets its abort flag on a flush
+       even when it sees a jump (``arm_abort_a <= seq_acq_flush_i;``).
+     - Survives ``window-test`` and the 50 scenarios named below. No port
+       can show it, because the push stage sets the timebase flag in the
+       same cycle, and stages a and b give TIMEBASE to a window with that
+       flag whatever its abort flag holds. No equivalence proof was run.
+   * - P03
+     - Stage a sets the timebase flag on a jump although the push stage has
+       set the abort flag (``arm_timebase_b <= arm_timebase_a ||
+       tb_jump_s1_i;``).
+     - Survives ``window-test`` and the 50 scenarios. The fault changes
+       only a window pushed in a cycle in which the flush input is high,
+       with a jump at stage 1 in the next cycle and none in the two cycles
+       before. Such a window retires TIMEBASE instead of ABORTED. The flush
+       input is high only in the cycle after an abort, a stop or a jump
+       takes effect, and by the specification's timing no MEASURE executes
+       in that cycle, so no scenario reaches the case. ``window-test`` can
+       drive it, but the specification does not say whether the flush
+       discards a window armed in that cycle, so the case has no expected
+       value.
+   * - P04
+     - Stage a sets the abort flag on a flush although it sees a jump or
+       the timebase flag is set (``arm_abort_b <= arm_abort_a ||
+       seq_acq_flush_i;``).
+     - Survives ``tb:null_rule_stop_jump``, whose run with the stop and a
+       MEASURE in J reaches the faulty term, and the 50 scenarios. No port
+       can show it, because the fault sets the abort flag only where stage a
+       also sets the timebase flag, and stage b then gives TIMEBASE. No
+       equivalence proof was run.
+   * - P05
+     - Stage b gives TIMEBASE on a jump seen there although stage a has
+       set the abort flag (``arm_null_timebase_b = !arm_collide_b &&
+       arm_jump_b``).
+     - Killed by ``tb:null_rule_stop_arm_jump``. The window of the MEASURE
+       in the stop cycle J - 1 retires with both TIMEBASE and ABORTED set,
+       and the assertion ``null_has_one_cause`` of the front checker fails.
+   * - P06
+     - Stage b withholds ABORTED from a window with the abort flag when it
+       sees a jump (``arm_null_aborted_b = !arm_collide_b && !arm_jump_b &&
+       arm_discard_b``).
+     - Killed by ``tb:null_rule_stop_arm_jump``. The same window retires
+       with no cause, and ``null_has_one_cause`` fails.
+   * - P07
+     - Stage b takes every jump seen there as the first cause
+       (``arm_jump_first_b = arm_timebase_b || tb_jump_s1_i``), as it did
+       before the cause order was fixed.
+     - Killed by ``tb:null_rule_stop_arm_jump``. In both runs the window of
+       the MEASURE in J - 1 comes out as TIMEBASE null records where the
+       model expects ABORTED.
+
+Rows P02 to P07 were each run alone against their own check. P02, P03 and
+P04 were also run against 50 scenarios in one ``--test tb:`` list, every
+scenario whose name contains jump, abort, stop, flush, null, discard,
+timebase, collision or measure, except ``unmeasured_tone`` and the result
+link scenarios, and all 50 passed with each fault in place. P05, P06 and P07
+were also run against ``window-test``, which catches none of them, because
+none of its cases has a flush at stage a with a jump at stage b.
 
 Continuous integration
 ----------------------
