@@ -942,12 +942,13 @@ as of commit ``8084bc3``). The target writes that form from the history into
 tree never holds the two forms side by side, and it fails when the history
 cannot be read. Before the rename it applies ``formal/window_equiv_old.patch``
 to that form, and it fails when the patch does not apply. The patch carries
-three later changes of behaviour into the old form. A COLLISION judged in the
+four later changes of behaviour into the old form. A COLLISION judged in the
 second arm stage wins over a flush or a jump seen there. A window armed in the
 cycle in which its discard takes effect is judged against the last sample from
 before the flush restore. A COLLISION window whose trigger is discarded becomes
 null with the discarded windows instead of keeping its entry up to its first
-sample. The old form keeps its own flush restore, which is what the proof
+sample. The arm stages give a window the cause of whichever of a flush and a
+jump made it null first. The old form keeps its own flush restore, which is what the proof
 compares. The miter ``eqr_acq_window_equiv`` drives both forms from the
 same inputs, which are free apart from reset in the first cycle, and asserts in
 every cycle that every output is equal. It runs at NUM_TONES 2, MAX_WINDOW 64
@@ -964,7 +965,7 @@ formal``.
    * - ``prove``
      - every output equal, and the helper ties below
      - smtbmc yices, 1-induction
-     - unbounded, passes in 79 s
+     - unbounded, passes in 170 s
    * - ``cover``
      - a full queue, a flush that keeps a window with the queue full and a
        window open, a flush that keeps a window with the head off slot 0 and
@@ -1194,9 +1195,10 @@ Rows P02 to P07 were each run alone against their own check. P02, P03 and
 P04 were also run against 50 scenarios in one ``--test tb:`` list, every
 scenario whose name contains jump, abort, stop, flush, null, discard,
 timebase, collision or measure, except ``unmeasured_tone`` and the result
-link scenarios, and all 50 passed with each fault in place. P05, P06 and P07
-were also run against ``window-test``, which catches none of them, because
-none of its cases has a flush at stage a with a jump at stage b.
+link scenarios, and all 50 passed with each fault in place. P03, P05, P06
+and P07 were then run against ``window-test`` with its flush and jump order
+cases. It kills P05, P06 and P07 and leaves P03, whose case it does not
+drive.
 
 Continuous integration
 ----------------------
