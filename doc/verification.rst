@@ -706,6 +706,23 @@ on record order, counters or program outcome.
        COLLISION and leave the window queue in the first cycle in which it is
        at the head after H leaves, and WAITs with a TRIG at RTIME + 3 check
        when the null results of A and C reach the slots
+   * - ``null_order_stop_jump``
+     - A host stop taking effect in S, from J - 5 to J + 2 around a backward
+       jump in J, with one to four windows whose MEASUREs execute early or in
+       S - 3 to S. With a cable delay of 0 every window must be ABORTED when
+       S is before J and TIMEBASE otherwise, and in S = J + 2 the TIMEBASE
+       abort must win over the stop. With a cable delay of 150 cycles a head
+       window whose trigger has left, and one whose trigger is in the output
+       register at the stop, must be TIMEBASE, while the windows behind them
+       must keep ABORTED when the stop comes before J. Each null result must
+       reach the slots in the cycle after its window leaves the queue, which
+       is in S + 2 or J + 2 for the cause that comes first, no sooner than 3
+       cycles after its MEASURE and one cycle after the window ahead of it.
+       A program restarted before the jump waits on one window, and the PC
+       that the TIMEBASE abort records shows when the WAIT completed. A
+       program restarted after the jump waits on every window, and a SETREF
+       to the current time and a TRIG at TREF + 3 after each WAIT show the
+       cycle in which it completed
    * - ``bus_around_start``
      - A NEXT_SHOT write, a program write and a program read with their
        access phases 2 to 6 cycles after a START write, whose program is a
@@ -741,6 +758,16 @@ restart this cycle shows in STATUS.busy, which ``window_flush_first_abort``
 and ``window_flush_first_stop`` read in the cycles after the flush, and in
 when the records of the flushed shots start, which ``window_flush_armed``
 checks through the MEASURE that finds eight shots armed.
+
+After a host stop the first WAIT of a restarted program starts no sooner than
+4 cycles after the stop takes effect, and after a jump no sooner than 4 cycles
+after the jump cycle. ``null_order_stop_jump`` therefore sees the exact cycle
+of a null result only when it arrives later than that, which is one window in
+37 of its 64 runs. Every other null result is checked only as being in the
+result slots when its WAIT starts. This leaves unchecked the rule that a
+window armed in the stop cycle with no window ahead of it leaves the queue 3
+cycles after its MEASURE, because its result arrives in the cycle in which the
+WAIT can first start.
 
 While the outcome of a window at a jump is free, the model does not follow a
 NEXT_SHOT write, a swap that applies or a later window whose first sample falls
