@@ -984,7 +984,9 @@ samples, J the jump cycle and W0 a window from before the jump.
      - A null window keeps the cause it gets first, and a discard and a jump
        that would make a window null in the same cycle make it TIMEBASE.
      - ``tb:null_rule_stop_jump``, and ``tb:null_rule_stop_arm_jump`` for
-       a window armed in the cycle in which the stop takes effect, J - 1
+       a window armed in the cycle in which the stop takes effect, J - 1.
+       ``tb:null_order_stop_jump``, ``window-test`` and ``model-test`` sweep
+       the order of the stop and the jump (finding T19)
    * - W6
      - A host stop discards the trigger of a window judged COLLISION at its
        MEASURE. Abort and stop makes every window whose trigger is discarded
@@ -1190,3 +1192,25 @@ findings, and each names the change and the run that covers it.
      - The model makes it a COLLISION null window that leaves in F + 1, and the
        specification gives that cycle.
      - ``model-test``, ``tb:window_after_jump_open``
+   * - T19
+     - A window whose MEASURE executed in the cycle in which a host stop took
+       effect, one cycle before a timebase jump, retired TIMEBASE instead of
+       ABORTED. The window queue's second arm stage let a jump seen there win
+       over a flush that its first arm stage had registered a cycle earlier,
+       although the discard made the window null first.
+     - low
+     - Each arm stage records only the first of a flush and a jump, and the
+       second arm stage gives TIMEBASE only to a jump that came first or in
+       the same cycle as the flush. ``formal/window_equiv_old.patch`` carries
+       the change into the old form of the equivalence proof.
+     - ``tb:null_rule_stop_arm_jump``, ``tb:null_order_stop_jump``,
+       ``window-test``, ``make window-equiv``
+   * - T20
+     - The specification's list of what a timebase jump does retired every
+       queued window as TIMEBASE except a COLLISION window, while section Null
+       windows keeps ABORTED for a window that a discard made null before the
+       jump's discard cycle and that is still queued then.
+     - low
+     - The list says that the jump retires every queued window that is not
+       already null.
+     - ``model-test``, ``tb:null_rule_stop_jump``
