@@ -706,6 +706,24 @@ on record order, counters or program outcome.
        COLLISION and leave the window queue in the first cycle in which it is
        at the head after H leaves, and WAITs with a TRIG at RTIME + 3 check
        when the null results of A and C reach the slots
+   * - ``null_order_abort_jump``
+     - An abort raised by an instruction (a bad opcode, a MEASURE with no
+       tones, a late TRIG or MEASURE, or a TRIG or MEASURE on a taken time)
+       takes effect in A, from J - 5 to J + 2 around a timebase jump in J
+       that goes 64 cycles forward or 1,048,576 back. The cable delay is 150
+       cycles, so every window is still queued. Windows on every tone are
+       armed in A - 3, A - 2 and A - 1 behind a head whose readout trigger
+       is discarded or has left, or behind a kept head and a window queued
+       after it. A window whose trigger is discarded must be ABORTED when A is
+       before J, also while it waits behind a head that only the jump
+       retires, and TIMEBASE otherwise. More runs discard a COLLISION window,
+       which keeps its cause, and let the jump's own abort in J + 2 end
+       MEASUREs from J - 1 to J + 2, the last one stalled on a full window
+       queue in one run. A swap written behind the windows applies in the
+       cycle after the last one leaves, and a STATUS read in that cycle must
+       show busy clear with the swap pending. The sweep arms one to four
+       windows behind a discarded or a kept head, so each of them is the
+       last to leave in one run
    * - ``bus_around_start``
      - A NEXT_SHOT write, a program write and a program read with their
        access phases 2 to 6 cycles after a START write, whose program is a

@@ -436,6 +436,7 @@ static const struct scenario_table tables[] = {
     {eqr_guard_scenarios, &eqr_guard_scenario_count},
     {eqr_opening_scenarios, &eqr_opening_scenario_count},
     {eqr_rule_scenarios, &eqr_rule_scenario_count},
+    {eqr_order_abort_scenarios, &eqr_order_abort_scenario_count},
 };
 
 #define TABLE_COUNT ((int)(sizeof tables / sizeof tables[0]))

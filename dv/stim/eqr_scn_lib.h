@@ -154,6 +154,8 @@ extern const struct scenario eqr_opening_scenarios[];
 extern const int eqr_opening_scenario_count;
 extern const struct scenario eqr_rule_scenarios[];
 extern const int eqr_rule_scenario_count;
+extern const struct scenario eqr_order_abort_scenarios[];
+extern const int eqr_order_abort_scenario_count;
 
 /* Checks and the op list */
 void check(int condition, const char *what);
