@@ -985,8 +985,9 @@ samples, J the jump cycle and W0 a window from before the jump.
        that would make a window null in the same cycle make it TIMEBASE.
      - ``tb:null_rule_stop_jump``, and ``tb:null_rule_stop_arm_jump`` for
        a window armed in the cycle in which the stop takes effect, J - 1.
-       ``tb:null_order_stop_jump``, ``window-test`` and ``model-test`` sweep
-       the order of the stop and the jump (finding T19)
+       ``tb:null_order_stop_jump``, ``tb:null_order_abort_jump``,
+       ``window-test`` and ``model-test`` sweep the order of a stop or an
+       abort and the jump (finding T19)
    * - W6
      - A host stop discards the trigger of a window judged COLLISION at its
        MEASURE. Abort and stop makes every window whose trigger is discarded
@@ -1204,7 +1205,7 @@ findings, and each names the change and the run that covers it.
        the same cycle as the flush. ``formal/window_equiv_old.patch`` carries
        the change into the old form of the equivalence proof.
      - ``tb:null_rule_stop_arm_jump``, ``tb:null_order_stop_jump``,
-       ``window-test``, ``make window-equiv``
+       ``tb:null_order_abort_jump``, ``window-test``, ``make window-equiv``
    * - T20
      - The specification's list of what a timebase jump does retired every
        queued window as TIMEBASE except a COLLISION window, while section Null
