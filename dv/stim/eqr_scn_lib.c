@@ -209,6 +209,15 @@ int median_int(int *values, int count) {
   return values[count / 2];
 }
 
+/* Count the set bits of a mask */
+int bit_count(int mask) {
+  int count = 0;
+  for (; mask; mask &= mask - 1) count++;
+  return count;
+}
+
+int later_cycle(int left, int right) { return left > right ? left : right; }
+
 int32_t clamp16(double value) {
   long rounded = lround(value);
   if (rounded > 32767) return 32767;
@@ -446,6 +455,69 @@ void expect_cleared(void) {
 void read_back(uint32_t addr, uint32_t written, uint32_t mask) {
   write_reg(addr, written);
   expect_reg(addr, written & mask, 0xFFFFFFFFu);
+}
+
+/* Default feedline on every tone with no decay, and the calibration that matches it */
+void calibrate_every_tone(int pulse, int kernel_length) {
+  struct profile shape = {EQR_NUM_TONES, kernel_length, 0, 0, 1, 0};
+  default_stim(EQR_NUM_TONES, pulse);
+  stim.p_decay = 0.0;
+  derive_calibration(&shape);
+}
+
+/* Write each tone's registers and the kernel entries a window of the given length uses */
+void write_tone_calibration(int tones, int kernel_length) {
+  for (int tone = 0; tone < tones; tone++) {
+    write_tone_registers(tone);
+    for (int index = 0; index < kernel_length; index++)
+      write_word(EQR_KERNEL(tone, index), kernel_word(&cal[tone], index));
+  }
+}
+
+/* Swap the shadow bank in and check that the swap is done */
+void swap_shadow_bank(void) {
+  write_reg(EQR_CTRL, EQR_CTRL_SWAP);
+  idle(8);
+  expect_reg(EQR_STATUS, 0, EQR_STATUS_SWAP_PENDING);
+}
+
+/* Clear every interrupt status bit */
+void clear_interrupts(void) { write_reg(EQR_IRQ_STATUS, 0x3Fu); }
+
+static int host_cycle;
+
+/* Set the timebase to a mark and start at PC 0, returning the stamp of the program's TREF. Host cycle 0 is
+   the cycle of that TREF. */
+int64_t timeline_start(int64_t mark, int settle) {
+  jump_timebase((uint32_t)mark);
+  idle(settle);
+  write_reg(EQR_START_PC, 0);
+  write_reg(EQR_CTRL, EQR_CTRL_START);
+  host_cycle = 0;
+  return mark + settle + 4;
+}
+
+int timeline_now(void) { return host_cycle; }
+
+/* Idle up to a host cycle, and stop the build when the schedule has already passed it */
+void timeline_until(int cycle) {
+  if (cycle < host_cycle) {
+    fprintf(stderr, "%s: host schedule behind by %d cycles\n", scenario_name, host_cycle - cycle);
+    exit(1);
+  }
+  if (cycle > host_cycle) idle(cycle - host_cycle);
+  host_cycle = cycle;
+}
+
+/* Write or read on the timeline, two cycles an access */
+void timeline_write(uint32_t addr, uint32_t data) {
+  write_reg(addr, data);
+  host_cycle += 2;
+}
+
+void timeline_expect(uint32_t addr, uint32_t value, uint32_t mask) {
+  expect_reg(addr, value, mask);
+  host_cycle += 2;
 }
 
 /* Seen records and triggers */

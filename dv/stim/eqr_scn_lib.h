@@ -209,6 +209,8 @@ int log2_int(int value);
 int32_t clamp16(double value);
 int compare_int(const void *left, const void *right);
 int median_int(int *values, int count);
+int bit_count(int mask);
+int later_cycle(int left, int right);
 
 /* Feedline, calibration and programs */
 void default_stim(int tones, int length);
@@ -222,6 +224,19 @@ void backpressure_program(const struct profile *shape, int shots, int period);
 void run_to_halt(int limit, uint32_t state);
 void expect_cleared(void);
 void read_back(uint32_t addr, uint32_t written, uint32_t mask);
+
+/* Calibration load of the sweeps */
+void calibrate_every_tone(int pulse, int kernel_length);
+void write_tone_calibration(int tones, int kernel_length);
+void swap_shadow_bank(void);
+void clear_interrupts(void);
+
+/* Host timeline, counted in cycles from the TREF of a started program */
+int64_t timeline_start(int64_t mark, int settle);
+int timeline_now(void);
+void timeline_until(int cycle);
+void timeline_write(uint32_t addr, uint32_t data);
+void timeline_expect(uint32_t addr, uint32_t value, uint32_t mask);
 
 /* What the bench saw, for the checks of a scenario's finish */
 int seen_record_count(void);

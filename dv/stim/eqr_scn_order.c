@@ -137,7 +137,6 @@ static int order_tones;
 static int order_aborts;
 static int order_readouts;
 static unsigned order_next_shot;
-static int host;
 
 static void order_fail(const struct order_run *run, const char *what) {
   fprintf(stderr, "order: run %d (S = J%+d, %s): %s\n", (int)(run - order_runs), run->entry->delta, run->entry->arms,
@@ -145,30 +144,11 @@ static void order_fail(const struct order_run *run, const char *what) {
   exit(1);
 }
 
-/* Host operations on a timeline counted from the TREF of the first program */
-static void host_until(int cycle) {
-  if (cycle < host) {
-    fprintf(stderr, "order: host schedule behind by %d cycles\n", host - cycle);
-    exit(1);
-  }
-  if (cycle > host) idle(cycle - host);
-  host = cycle;
-}
-
-static void host_write(uint32_t addr, uint32_t data) {
-  write_reg(addr, data);
-  host += 2;
-}
-
-static void host_expect(uint32_t addr, uint32_t value, uint32_t mask) {
-  expect_reg(addr, value, mask);
-  host += 2;
-}
-
+/* Read STATUS on the host timeline */
 static void expect_status(uint32_t state, uint32_t cause, int pc) {
-  host_expect(EQR_STATUS, state | cause << EQR_STATUS_CAUSE_SHIFT | (uint32_t)pc << EQR_STATUS_PC_SHIFT,
-              EQR_STATUS_STATE_MASK | EQR_STATUS_CAUSE_MASK << EQR_STATUS_CAUSE_SHIFT |
-                  EQR_STATUS_PC_MASK << EQR_STATUS_PC_SHIFT);
+  timeline_expect(EQR_STATUS, state | cause << EQR_STATUS_CAUSE_SHIFT | (uint32_t)pc << EQR_STATUS_PC_SHIFT,
+                  EQR_STATUS_STATE_MASK | EQR_STATUS_CAUSE_MASK << EQR_STATUS_CAUSE_SHIFT |
+                      EQR_STATUS_PC_MASK << EQR_STATUS_PC_SHIFT);
 }
 
 /* Load the calibration with the given cable delay and swap it in */
@@ -176,28 +156,18 @@ static void order_front(int delay) {
   stim.delay_cycles = delay;
   stim.delay_samples = 0;
   write_front();
-  write_reg(EQR_CTRL, EQR_CTRL_SWAP);
-  idle(8);
-  expect_reg(EQR_STATUS, 0, EQR_STATUS_SWAP_PENDING);
+  swap_shadow_bank();
   expect_reg(EQR_DELAY, (uint32_t)delay, 0xFFFFFFFFu);
-  write_reg(EQR_IRQ_STATUS, 0x3Fu);
+  clear_interrupts();
 }
 
 static void order_setup(void) {
-  int tones = EQR_NUM_TONES;
-  struct profile shape = {tones, ORDER_KERNEL, 0, 0, 1, 0};
-  default_stim(tones, ORDER_PULSE);
+  calibrate_every_tone(ORDER_PULSE, ORDER_KERNEL);
   stim.ts_start = ORDER_TS_START;
-  stim.p_decay = 0.0;
-  derive_calibration(&shape);
   note("loading calibration and kernels, cable delay 0");
-  for (int tone = 0; tone < tones; tone++) {
-    write_tone_registers(tone);
-    for (int index = 0; index < ORDER_KERNEL; index++)
-      write_word(EQR_KERNEL(tone, index), kernel_word(&cal[tone], index));
-  }
+  write_tone_calibration(EQR_NUM_TONES, ORDER_KERNEL);
   order_front(0);
-  order_tones = tones;
+  order_tones = EQR_NUM_TONES;
   order_run_count = 0;
   order_aborts = 0;
   order_readouts = 0;
@@ -211,17 +181,9 @@ static int order_mask(int index) {
   return mask ? mask : all_tones(order_tones);
 }
 
-static int bit_count(int mask) {
-  int count = 0;
-  for (; mask; mask &= mask - 1) count++;
-  return count;
-}
-
 static int64_t order_stamp(const struct order_run *run, int cycle) {
   return cycle >= ORDER_JUMP ? run->jump_to + cycle - ORDER_JUMP : run->tref + cycle;
 }
-
-static int later(int left, int right) { return left > right ? left : right; }
 
 /* Place each window's MEASURE and readout trigger from its letter */
 static void place_windows(struct order_run *run) {
@@ -268,7 +230,7 @@ static void work_out_arrivals(struct order_run *run) {
   int previous = -ORDER_FOREVER;
   for (int index = 0; index < run->count; index++) {
     int null_cycle = run->cause[index] == EQR_FLAG_ABORTED ? run->stop + 2 : ORDER_JUMP + 2;
-    int leave = later(null_cycle, later(run->arm[index] + 3, previous + 1));
+    int leave = later_cycle(null_cycle, later_cycle(run->arm[index] + 3, previous + 1));
     run->arrival[index] = leave + 1;
     previous = leave;
   }
@@ -348,7 +310,7 @@ static int probe_before(struct order_run *run, uint64_t *words) {
   count++;
   words[count++] = ins_irq(ORDER_FAIL_CODE);
   words[count++] = ins_halt();
-  int done = later(run->arrival[run->target], run->probe_start);
+  int done = later_cycle(run->arrival[run->target], run->probe_start);
   int offset = ORDER_JUMP + 2 - done;
   if (offset < 0) offset = 0;
   if (offset > ORDER_FILLERS + 1) offset = ORDER_FILLERS + 1;
@@ -373,7 +335,7 @@ static int probe_after(struct order_run *run, int number, uint64_t *words) {
     words[count++] = ins_wait(reg, run->mask, ORDER_TIMEOUT, fail);
     words[count++] = ins_setref(BASE_NOW, 0);
     words[count++] = ins_trig(BASE_TREF, 3, MARKER_CHANNEL, marker_code(number, probe), 0);
-    int done = later(run->arrival[index], cycle);
+    int done = later_cycle(run->arrival[index], cycle);
     run->marker_window[run->markers] = index;
     run->marker_at[run->markers++] = order_stamp(run, done + 4);
     cycle = done + 3;
@@ -425,7 +387,7 @@ static void order_execute(const struct order_case *entry, int held) {
   else if (entry->delta == 2)
     start_done = ORDER_JUMP + (entry->read_state ? 6 : 3);
   else
-    start_done = later(run->stop, ORDER_JUMP) + 1;
+    start_done = later_cycle(run->stop, ORDER_JUMP) + 1;
   run->probe_start = start_done + 3;
   choose_target(run);
   run->tref = ORDER_BASE + ORDER_STRIDE * number + ORDER_SETTLE + 4;
@@ -451,39 +413,35 @@ static void order_execute(const struct order_case *entry, int held) {
     write_word(EQR_PROG(ORDER_RESTART_PC + index), restart[index]);
 
   /* Set the timebase to the run's mark and start, so that the program's TREF is host cycle 0 */
-  jump_timebase((uint32_t)(ORDER_BASE + ORDER_STRIDE * number));
-  idle(ORDER_SETTLE);
-  write_reg(EQR_START_PC, 0);
-  write_reg(EQR_CTRL, EQR_CTRL_START);
-  host = 0;
-  host_write(EQR_START_PC, ORDER_RESTART_PC);
+  timeline_start(ORDER_BASE + ORDER_STRIDE * number, ORDER_SETTLE);
+  timeline_write(EQR_START_PC, ORDER_RESTART_PC);
 
   /* Jump back in J and stop so that the stop takes effect in S. The jump may land inside a later access. */
   if (ORDER_JUMP <= run->stop - 2) {
-    host_until(ORDER_JUMP);
+    timeline_until(ORDER_JUMP);
     jump_timebase_after((uint32_t)run->jump_to, 0);
-    host_until(run->stop - 2);
+    timeline_until(run->stop - 2);
   } else {
-    host_until(run->stop - 2);
-    jump_timebase_after((uint32_t)run->jump_to, ORDER_JUMP - host);
+    timeline_until(run->stop - 2);
+    jump_timebase_after((uint32_t)run->jump_to, ORDER_JUMP - timeline_now());
   }
-  host_write(EQR_CTRL, EQR_CTRL_STOP);
+  timeline_write(EQR_CTRL, EQR_CTRL_STOP);
 
   if (entry->restart == 'B') {
-    host_write(EQR_CTRL, EQR_CTRL_START);
-    host_until(ORDER_JUMP + 3);
+    timeline_write(EQR_CTRL, EQR_CTRL_START);
+    timeline_until(ORDER_JUMP + 3);
     expect_status(EQR_STATE_ABORTED, EQR_ABORT_TIMEBASE, run->status_pc);
     wait_halt(ORDER_HALT_LIMIT, EQR_STATE_ABORTED);
   } else {
     if (entry->read_state && entry->delta == 2) {
-      host_until(ORDER_JUMP + 3);
+      timeline_until(ORDER_JUMP + 3);
       expect_status(EQR_STATE_ABORTED, EQR_ABORT_TIMEBASE, address_at(run, ORDER_JUMP + 2));
     } else if (entry->read_state) {
-      host_until(run->stop + 1);
+      timeline_until(run->stop + 1);
       expect_status(EQR_STATE_STOPPED, EQR_ABORT_NONE, address_at(run, run->stop));
     }
-    host_until(start_done - 1);
-    host_write(EQR_CTRL, EQR_CTRL_START);
+    timeline_until(start_done - 1);
+    timeline_write(EQR_CTRL, EQR_CTRL_START);
     idle(4);
     wait_halt(ORDER_HALT_LIMIT, EQR_STATE_HALTED);
   }
@@ -495,7 +453,7 @@ static void order_execute(const struct order_case *entry, int held) {
   if (entry->restart == 'B' || entry->delta == 2) irq |= EQR_IRQ_ABORT;
   if (entry->restart == 'A') irq |= EQR_IRQ_HALT;
   expect_reg(EQR_IRQ_STATUS, irq, EQR_IRQ_HALT | EQR_IRQ_ABORT | EQR_IRQ_SOFT | EQR_IRQ_STOPPED);
-  write_reg(EQR_IRQ_STATUS, 0x3Fu);
+  clear_interrupts();
 }
 
 static void build_null_order_stop_jump(void) {

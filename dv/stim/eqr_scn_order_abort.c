@@ -91,53 +91,22 @@ static int jumps_made;
 static int lates;
 static int orders;
 static int collisions;
-static int host;
 
 static void order_fail(const char *what) {
   fprintf(stderr, "order abort: run %d: %s\n", order_run_count - 1, what);
   exit(1);
 }
 
-static int order_popcount(int mask) {
-  int count = 0;
-  for (; mask; mask &= mask - 1) count++;
-  return count;
-}
-
-static int later(int first, int second) { return first > second ? first : second; }
-
-/* Host operations on the run's timeline */
-static void host_until(int cycle) {
-  if (cycle < host) order_fail("host schedule behind");
-  if (cycle > host) idle(cycle - host);
-  host = cycle;
-}
-
-static void host_write(uint32_t addr, uint32_t data) {
-  write_reg(addr, data);
-  host += 2;
-}
-
 /* Calibration with the long cable delay, every tone enabled */
 static void order_setup(void) {
-  int tones = EQR_NUM_TONES;
-  struct profile shape = {tones, ORDER_KERNEL, 0, 0, 1, 0};
-  default_stim(tones, ORDER_PULSE);
+  calibrate_every_tone(ORDER_PULSE, ORDER_KERNEL);
   stim.delay_cycles = ORDER_DELAY;
   stim.delay_samples = 0;
-  stim.p_decay = 0.0;
-  derive_calibration(&shape);
   note("loading calibration and kernels");
   write_front();
-  for (int tone = 0; tone < tones; tone++) {
-    write_tone_registers(tone);
-    for (int index = 0; index < ORDER_KERNEL; index++)
-      write_word(EQR_KERNEL(tone, index), kernel_word(&cal[tone], index));
-  }
-  write_reg(EQR_CTRL, EQR_CTRL_SWAP);
-  idle(8);
-  expect_reg(EQR_STATUS, 0, EQR_STATUS_SWAP_PENDING);
-  write_reg(EQR_IRQ_STATUS, 0x3Fu);
+  write_tone_calibration(EQR_NUM_TONES, ORDER_KERNEL);
+  swap_shadow_bank();
+  clear_interrupts();
   write_reg(EQR_NEXT_SHOT, 0);
   order_run_count = 0;
   next_shot = 0;
@@ -236,7 +205,7 @@ static void order_classify(struct order_run *run) {
       window->kind = NULL_TIMEBASE;
       window->null_at = run->jump + 2;
     }
-    window->leave = later(later(window->null_at, window->exec + 3), previous_leave + 1);
+    window->leave = later_cycle(later_cycle(window->null_at, window->exec + 3), previous_leave + 1);
     previous_leave = window->leave;
     window->shot = next_shot++ & 0xFFFF;
   }
@@ -303,31 +272,24 @@ static void order_execute(struct order_run *run, const char *layout) {
   note(run->line);
   load_program(run->words, run->word_count);
 
-  int64_t mark = ORDER_BASE + ORDER_STRIDE * number;
-  jump_timebase((uint32_t)mark);
-  idle(ORDER_SETTLE);
-  write_reg(EQR_START_PC, 0);
-  write_reg(EQR_CTRL, EQR_CTRL_START);
-  host = 0;
-  run->tref = mark + ORDER_SETTLE + 4;
+  run->tref = timeline_start(ORDER_BASE + ORDER_STRIDE * number, ORDER_SETTLE);
   jumps_made++;
 
   run->jump_to = run->tref + run->jump + (run->forward ? ORDER_FORWARD : -ORDER_BACK);
-  jump_timebase_after((uint32_t)run->jump_to, run->jump - host);
+  jump_timebase_after((uint32_t)run->jump_to, run->jump - timeline_now());
   jumps_made++;
 
   /* The swap waits for the windows, so it applies in the cycle after the last one leaves the queue */
-  host_until(later(ORDER_SWAP_AT, run->window[0].exec + 1));
-  host_write(EQR_CTRL, EQR_CTRL_SWAP);
+  timeline_until(later_cycle(ORDER_SWAP_AT, run->window[0].exec + 1));
+  timeline_write(EQR_CTRL, EQR_CTRL_SWAP);
 
   /* Read in the cycle after the swap, which shows busy clear with the swap still pending */
-  host_until(run->last_leave + 1);
-  expect_reg(EQR_STATUS,
-             EQR_STATE_ABORTED | EQR_STATUS_SWAP_PENDING | abort_causes[run->abort] << EQR_STATUS_CAUSE_SHIFT |
-                 (uint32_t)run->abort_pc << EQR_STATUS_PC_SHIFT,
-             EQR_STATUS_STATE_MASK | EQR_STATUS_SWAP_PENDING | EQR_STATUS_BUSY |
-                 EQR_STATUS_CAUSE_MASK << EQR_STATUS_CAUSE_SHIFT | EQR_STATUS_PC_MASK << EQR_STATUS_PC_SHIFT);
-  host += 2;
+  timeline_until(run->last_leave + 1);
+  timeline_expect(EQR_STATUS,
+                  EQR_STATE_ABORTED | EQR_STATUS_SWAP_PENDING | abort_causes[run->abort] << EQR_STATUS_CAUSE_SHIFT |
+                      (uint32_t)run->abort_pc << EQR_STATUS_PC_SHIFT,
+                  EQR_STATUS_STATE_MASK | EQR_STATUS_SWAP_PENDING | EQR_STATUS_BUSY |
+                      EQR_STATUS_CAUSE_MASK << EQR_STATUS_CAUSE_SHIFT | EQR_STATUS_PC_MASK << EQR_STATUS_PC_SHIFT);
   idle(4);
   drain(ORDER_DRAIN);
 }
@@ -437,7 +399,7 @@ static void build_null_order_abort_jump(void) {
   /* Every run ends in exactly one abort */
   int records = 0;
   for (int number = 0; number < order_run_count; number++)
-    records += order_runs[number].count * order_popcount(all_tones(EQR_NUM_TONES));
+    records += order_runs[number].count * bit_count(all_tones(EQR_NUM_TONES));
   expect_reg(EQR_ERR(EQR_ERR_ABORTED), (uint32_t)order_run_count, 0xFFFFFFFFu);
   expect_reg(EQR_ERR(EQR_ERR_LATE), (uint32_t)lates, 0xFFFFFFFFu);
   expect_reg(EQR_ERR(EQR_ERR_ORDER), (uint32_t)orders, 0xFFFFFFFFu);
@@ -452,7 +414,7 @@ static int order_check_window(int number, const struct order_run *run, const str
   const struct seen_record *list[EQR_STIM_TONES];
   int mask = all_tones(EQR_NUM_TONES);
   int count = records_of_shot(window->shot, list, EQR_STIM_TONES);
-  int want = order_popcount(mask);
+  int want = bit_count(mask);
   unsigned cause = null_flags[window->kind];
   if (count != want) {
     checkf(0, "run %d: %s shot %u has %d records, expected %d", number, window->role, window->shot, count, want);
