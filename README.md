@@ -116,6 +116,7 @@ netlist-test` also needs Icarus Verilog, and the equivalence check of a mutant
 | Proofs at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 | pass | `link_rxq`, `seq_results`, `seq_wait` and `stream_records` with its four helper groups unbounded, `stream_records_reach` covers reached | `make formal` |
 | Mutants, 38 rows in every unit, half in control logic | every row killed or proved equivalent, at most two waived | 35 killed on the present RTL (M34 by `capture_unaligned`), 1 proved equivalent on earlier RTL, 2 waived | `make mutants`, `scripts/mutants.py` |
 | Planted flush-restore fault of the window queue (a deliberate test bug, applied to a copy) | caught | caught by `window_flush_open`, `_close`, `_arm`, `_jump` and `_collision` and by the equivalence proof | `scripts/mutants.py --table dv/mutants/planted.tsv run --ids P01` |
+| Planted faults that undo the cause order of the window queue's arm stages, P02 to P07 (deliberate test bugs, applied to a copy) | caught | P05, P06 and P07, in the second arm stage, caught by `null_rule_stop_arm_jump` and by `window-test`. P02 and P04 survive, because they set an abort flag only beside a timebase flag that the second arm stage puts first, so no output changes (a random comparison over 1.2 million cycles found no difference, and no proof was run). P03 survives, because it changes only a window pushed in a cycle with a flush, which no MEASURE can be | `scripts/mutants.py --table dv/mutants/planted.tsv run --ids P02,P03,P04,P05,P06,P07` |
 | Window queue against its form before the fanout rework, with the later COLLISION fixes and the cause order patched into that form | equivalent | proved by 1-induction with no depth bound at NUM_TONES 2, MAX_WINDOW 64, NUM_PEERS 1 (170 s) | `make window-equiv` |
 | Link with registered queue heads against its form before them | equivalent | proved by 1-induction with no depth bound at NUM_PEERS 7 (218 s), every output compared | `make link-equiv` |
 | Peer frames from J - 4 to J + 6 + D around a timebase jump, port delays 7 and 7, 0 and 0, 1 and 6, and a WAIT on a peer at delay 7 | model and design agree | agree | `make tb-test` (`link_delay_jump_max`, `link_delay_jump_zero`, `link_delay_jump_skew`, `link_delay_earliest`, `link_delay_aborted_send`, `link_delay_write`) |
