@@ -106,3 +106,10 @@ export PDN_TCL = $(EQR_ROOT)/syn/pdn.tcl
 # Timing repair
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
+
+# Repair the front's setup to 0.5 ns above zero. Its window arm enables have only the last 2.5 ns
+# of the cycle after seq_acq_win_valid_i, and detailed routing took 0.13 to 0.31 ns from them after
+# the repair. With no margin its layout missed by 0.243 ns, and with 0.3 ns by 0.013 ns.
+ifeq ($(EQR_TOP),eqr_acq_front)
+export SETUP_SLACK_MARGIN = 0.5
+endif
