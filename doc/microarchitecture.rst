@@ -1320,6 +1320,26 @@ other builds and ran with four cores, two runs at a time.
      - RTL
      - Wall time
      - Outcome
+   * - ``eqr_acq_front``, one tone
+     - present RTL, setup repaired to a margin of 0.5 ns
+     - 2 h 44 min, completed
+     - No router DRC violation. Setup +0.203 ns slow, from
+       ``seq_acq_win_valid_i`` into the window queue's first arm stage, and
+       +1.633 ns fast. Hold +0.462 ns slow and +0.193 ns fast. 48,266 cells,
+       607,617 um2 at 22% utilization. Global routing had no overflow, with
+       Metal2 at 24% and Metal3 at 30%, and left +0.328 ns after its repair.
+       Detailed routing took 1 h 35 min: 25,970 violations after the first
+       pass, 11,650 and 10,754 after the next two, 517 after the fourth and
+       none after the fifth, then antenna repair with its own routing
+       passes. The worst IR drop on VDD was 0.015 V. It shared the machine
+       with the next run throughout and with testbench builds.
+   * - ``eqr_acq_front``, one tone
+     - present RTL, setup repaired to a margin of 0.3 ns
+     - 2 h 42 min, completed
+     - No router DRC violation. Setup -0.013 ns slow on one endpoint, from
+       ``seq_acq_win_valid_i`` into the window queue's first arm stage, and
+       +1.525 ns fast. Hold +0.463 ns slow and +0.193 ns fast. Global routing
+       left +0.297 ns after its repair.
    * - ``eqr_demod``, one tone
      - present RTL, half of each layer held back in global routing
      - 2 h 48 min, completed
@@ -1333,7 +1353,8 @@ other builds and ran with four cores, two runs at a time.
        drop on VDD was 0.166 V. It shared the machine with the front's layout
        for its first 1 h 32 min and with a CI run later.
    * - ``eqr_acq_front``, one tone
-     - present RTL, half of each layer held back in global routing
+     - RTL before the cause order fix of the window queue, half of each
+       layer held back in global routing
      - 1 h 32 min, completed
      - No router DRC violation. Setup -0.243 ns slow with 27 failing
        endpoints, all from ``seq_acq_win_valid_i`` into the window queue's

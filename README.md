@@ -132,7 +132,7 @@ netlist-test` also needs Icarus Verilog, and the equivalence check of a mutant
 | Layout of `eqr_sequencer`, default build, present RTL | routed, no DRC, no negative slack at either corner | 30,887 cells and 1 SRAM macro, 0 router DRC violations, setup -0.758 ns slow (11 endpoints at unit ports, worst the program memory read data to `seq_host_prog_rdata_o`) and +1.293 ns fast, hold +0.317 ns slow and +0.194 ns fast, 1 h 42 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_sequencer`) |
 | Layout of `eqr_host`, default build, present RTL | routed, no DRC, no negative slack at either corner | 36,384 cells, 0 router DRC violations, setup -0.788 ns slow (61 endpoints, worst `seq_host_prog_rdata_i` into the APB read data) and +0.636 ns fast, hold +0.470 ns slow and +0.193 ns fast, 1 h 13 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_host`) |
 | Layout of `eqr_demod`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 82,825 cells, 0 router DRC violations, setup +0.216 ns slow and +1.821 ns fast, hold +0.460 ns slow and +0.193 ns fast, 2 h 48 min, met | `make pnr` (`PNR_UNITS=eqr_demod`) |
-| Layout of `eqr_acq_front`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 48,796 cells, 0 router DRC violations, setup -0.243 ns slow (27 endpoints from `seq_acq_win_valid_i` into the window queue) and +1.472 ns fast, hold +0.442 ns slow and +0.176 ns fast, 1 h 32 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_acq_front`) |
+| Layout of `eqr_acq_front`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 48,266 cells, 0 router DRC violations, setup +0.203 ns slow (`seq_acq_win_valid_i` into the window queue's first arm stage) and +1.633 ns fast, hold +0.462 ns slow and +0.193 ns fast, worst IR drop 0.015 V, 2 h 44 min, met | `make pnr` (`PNR_UNITS=eqr_acq_front`) |
 | Layout of `eqr_integrator`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 19,052 cells and 2 SRAM macros, 0 router DRC violations, setup +0.535 ns slow and +1.629 ns fast, hold +0.470 ns slow and +0.193 ns fast, 1 h 19 min, met | `make pnr` (`PNR_UNITS=eqr_integrator`) |
 | Layout of `eqr_discriminator`, one tone, present RTL | routed, no DRC, no negative slack at either corner | 30,820 cells, 0 router DRC violations, setup +0.432 ns slow and +1.768 ns fast, hold +0.479 ns slow and +0.197 ns fast, 1 h 10 min, met | `make pnr` (`PNR_UNITS=eqr_discriminator`) |
 | Layout of `eqr_link`, default build, present RTL | routed, no DRC, no negative slack at either corner | 24,669 cells, 0 router DRC violations, setup -0.070 ns slow (12 endpoints from `seq_link_pop_i`) and +1.778 ns fast, hold +0.457 ns slow and +0.190 ns fast, 2 h 28 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_link`) |
@@ -146,7 +146,7 @@ microarchitecture document, section Synthesis results.
 ## Known issues
 
 The block is not ready for release, because it misses its area budgets and
-only three of its eight units have a layout of the present RTL that meets
+only four of its eight units have a layout of the present RTL that meets
 sign-off, as the first three items say. No data corruption or hang is known,
 and no test fails.
 
@@ -173,12 +173,12 @@ and no test fails.
   +1.516 ns at the slow corner and +5.626 ns at the fast corner, with no
   failing endpoint.
 - `make pnr` fails. `make netlist-test` passes on netlists of the present RTL
-  of all eight units. Of the present RTL, the demodulator's, the
-  integrator's and the discriminator's layouts at one tone (`make pnr
-  PNR_UNITS=eqr_demod`, and the same for the other two) meet sign-off: every
-  net routed, no router DRC violation and no negative setup or hold slack at
-  either corner. The other five miss, each after two or more attempts, and
-  their best figures are these:
+  of all eight units. Of the present RTL, the front's, the demodulator's,
+  the integrator's and the discriminator's layouts at one tone (`make pnr
+  PNR_UNITS=eqr_acq_front`, and the same for the other three) meet sign-off:
+  every net routed, no router DRC violation and no negative setup or hold
+  slack at either corner. The other four miss, each after two or more
+  attempts, and their best figures are these:
   - The link's layout (default build) routed with no DRC violation and met
     hold, and missed setup at the slow corner by 0.070 ns on 12 paths from
     `seq_link_pop_i` into the registered queue heads, which get 3.0 ns of the
@@ -194,11 +194,6 @@ and no test fails.
     missed setup at the slow corner by 0.788 ns on 61 paths, worst from
     `seq_host_prog_rdata_i` into the APB read data register, which the
     sequencer drives from its program memory without a register.
-  - The front's third layout (one tone), the first of the present RTL, routed
-    with no DRC violation and met hold, and missed setup at the slow corner
-    by 0.243 ns on 27 paths from `seq_acq_win_valid_i` into the window
-    queue's first arm stage (next item). Its first two, of earlier RTL, were
-    stopped in detailed routing.
   - No layout of the present stream has completed. Two with the 17.5 um core
     margin stopped with 24 Metal3 spacing violations at the east-edge pins,
     and one with the 20 um margin, whose global routing overflowed on 2,566
@@ -215,8 +210,10 @@ and no test fails.
   port budgets the RTL before the joined BRANCH fix had +1.839 ns on
   `seq_acq_win_valid_o` before placement. The present RTL's third layout
   had -0.946 ns there after global routing and -0.169 ns after detailed
-  routing, and the front's layout missed its 2.5 ns share of the cycle on
-  `seq_acq_win_valid_i` by 0.243 ns. The specification takes LATE from the
+  routing. The front's layout meets its 2.5 ns share of the cycle on
+  `seq_acq_win_valid_i` with +0.203 ns because its setup repair works to a
+  margin of 0.5 ns. An earlier layout without the margin missed by
+  0.243 ns. The specification takes LATE from the
   port timestamp of the execute cycle, so it cannot be registered.
 - The testbench leaves IRQ_STATUS and the OUTLIER and GUARD counters
   unchecked after a result that the model does not follow (one with
