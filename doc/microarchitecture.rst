@@ -478,8 +478,9 @@ above), so the busy flags now get 4.0 ns and the host 7.0 ns of the cycle.
 Full build
 ~~~~~~~~~~
 
-``make synth`` of the full default build took 9 minutes on the present RTL,
-on a machine with no other run. Every multiplier is Booth-encoded. The cells
+``make synth`` of the full default build took 21 minutes on the present RTL,
+on a machine that also ran CI and a netlist test. Alone, on the RTL before
+the cause order fix of the window queue, it took 9 minutes. Every multiplier is Booth-encoded. The cells
 per unit:
 
 .. list-table::
@@ -489,8 +490,8 @@ per unit:
      - Cells
      - Area (um2)
    * - ``u_acq_front``
-     - 79,879
-     - 1,029,480
+     - 80,233
+     - 1,033,809
    * - ``u_demod``
      - 657,032
      - 7,774,517
@@ -498,11 +499,11 @@ per unit:
      - 126,937
      - 1,417,540
    * - ``u_discriminator``
-     - 235,949
-     - 2,893,289
+     - 230,133
+     - 2,818,522
    * - ``u_sequencer``
-     - 28,358
-     - 390,746
+     - 28,417
+     - 390,766
    * - ``u_host``
      - 25,551
      - 610,566
@@ -510,19 +511,19 @@ per unit:
      - 24,624
      - 695,198
    * - ``u_link``
-     - 19,060
-     - 382,441
+     - 19,044
+     - 383,036
    * - ``u_reset_sync``
      - 3
      - 105
    * - total
-     - 1,197,393
-     - 17,525,340 with the macros
+     - 1,191,974
+     - 17,455,542 with the macros
 
 The 23 SRAM macros (1 x 1P 1024x64, 16 x 1P 256x64 and 6 x 2P 256x32) take
 2,332,434 um2 of that area. The total is above the architecture's budget of
 1,000,000 cells, because the demodulator (82,000 cells per tone) and the
-discriminator (29,500 per tone) are above theirs.
+discriminator (28,800 per tone) are above theirs.
 
 .. list-table::
    :header-rows: 1
@@ -537,7 +538,7 @@ discriminator (29,500 per tone) are above theirs.
      - ``corr_xi_s2`` into the correction products ``corr_ii_s3`` of the
        front
    * - Setup, fast corner
-     - +5.626
+     - +5.627
      - 0
      - ``ts_i`` into the sequencer's ``state_host_next_shot_o`` register
    * - Hold, slow corner
@@ -552,7 +553,7 @@ discriminator (29,500 per tone) are above theirs.
 Hold is repaired after clock tree synthesis and is negative here by
 construction. Through the unit ports the register-to-register slack at the
 slow corner is +7.082 ns from the front's stage-4 lanes into the mixer
-products, +6.104 ns from the host's ``cfg_disc`` into the discriminator's
+products, +5.257 ns from the host's ``cfg_disc`` into the discriminator's
 ``x_s9`` and +6.968 ns from the link's queue heads into the trigger queue,
 and ``m_axis_tready`` has +5.452 ns. The earlier run of this section, on RTL
 before the per-tone lane copies and the area work, had 1,695,666 cells and
