@@ -1666,14 +1666,15 @@ registers with nonblocking assignments.
 
 The table comes from one run of ``make netlist-test`` with ``NETLIST_WORK``
 naming a folder that holds all eight netlists, every one of the present RTL.
-The front's and the demodulator's are the synthesis step of their layout runs
-(``make pnr PNR_UNITS=<unit>``, 77,772 and 84,354 cells). The others come
-from ``make synth SYN_VARIANT=<unit> EQR_TOP=<unit>``, the integrator and the
+The front's is the synthesis step of its layout run (``make pnr
+PNR_UNITS=eqr_acq_front``, 76,906 cells). The others come from ``make synth
+SYN_VARIANT=<unit> EQR_TOP=<unit>``, the demodulator, the integrator and the
 discriminator at one tone: 28,417 cells for the sequencer, 25,858 for the
-host, 24,796 for the stream, 18,786 for the link, 15,738 for the integrator
-and 30,022 for the discriminator, with the SRAM macros counted. None of these
-syntheses has negative setup slack at either corner before placement. The run
-took 37 minutes.
+host, 24,796 for the stream, 18,786 for the link, 84,354 for the
+demodulator, 15,738 for the integrator and 30,022 for the discriminator, with
+the SRAM macros counted. None of these syntheses has negative setup slack at
+either corner before placement. The run took 2 h 35 min beside two layouts,
+and 37 minutes in an earlier run on a less loaded machine.
 
 Proposed format changes
 -----------------------

@@ -138,7 +138,7 @@ netlist-test` also needs Icarus Verilog, and the equivalence check of a mutant
 | Layout of `eqr_link`, default build, present RTL | routed, no DRC, no negative slack at either corner | 24,669 cells, 0 router DRC violations, setup -0.070 ns slow (12 endpoints from `seq_link_pop_i`) and +1.778 ns fast, hold +0.457 ns slow and +0.190 ns fast, 2 h 28 min, missed by the setup slack | `make pnr` (`PNR_UNITS=eqr_link`) |
 | Layout of `eqr_link`, default build, before the jump window change | routed, no DRC, no negative slack at either corner | 16,189 cells, 0 router DRC violations, setup +2.649 ns slow and +5.661 ns fast, hold +0.394 ns slow and +0.193 ns fast | `make pnr` (`PNR_UNITS=eqr_link`) |
 | Layout of `eqr_stream`, default build, with 4-entry result queues | routed, no DRC, no negative slack at either corner | 23,533 cells and 6 two-port SRAM macros, 0 router DRC violations, setup +1.19 ns slow and +5.01 ns fast, hold -0.055 ns slow (1 endpoint) and -0.049 ns fast (3 endpoints), missed | `make pnr` (`PNR_UNITS=eqr_stream`) |
-| Netlists from X of the present RTL: the synthesis step of the layout runs of `eqr_demod` and `eqr_acq_front` (one tone), and `make synth SYN_VARIANT=<unit> EQR_TOP=<unit>` for `eqr_sequencer`, `eqr_host`, `eqr_stream`, `eqr_link`, and `eqr_integrator` and `eqr_discriminator` (one tone) | every control output known after reset, directed test and one top-level scenario pass | all eight pass: host 12,471 checks with `registers` and `access_after_reset`, stream 326 with `backpressure`, front 8,370 design and 1 stimulus check with `cable_delay`, demodulator 18,650 and 1 with `band_edge`, integrator 25,806 and 3 with `early_first_cycle`, discriminator 88,128 and 10 with `disc_edges`, sequencer 6,781 with `feedback_latency`, link 492 and 1 with `link_exchange` | `make netlist-test`, with `NETLIST_WORK` naming one folder that holds the eight runs |
+| Netlists from X of the present RTL: the synthesis step of the layout run of `eqr_acq_front` (one tone), and `make synth SYN_VARIANT=<unit> EQR_TOP=<unit>` for `eqr_sequencer`, `eqr_host`, `eqr_stream`, `eqr_link`, and `eqr_demod`, `eqr_integrator` and `eqr_discriminator` (one tone) | every control output known after reset, directed test and one top-level scenario pass | all eight pass: host 12,471 checks with `registers` and `access_after_reset`, stream 326 with `backpressure`, front 8,370 design and 1 stimulus check with `cable_delay`, demodulator 18,650 and 1 with `band_edge`, integrator 25,806 and 3 with `early_first_cycle`, discriminator 88,128 and 10 with `disc_edges`, sequencer 6,781 with `feedback_latency`, link 492 and 1 with `link_exchange`, 2 h 35 min beside two layouts | `make netlist-test`, with `NETLIST_WORK` naming one folder that holds the eight runs |
 
 Synthesis figures per unit and the multiplier list are in the
 microarchitecture document, section Synthesis results.
