@@ -1308,11 +1308,14 @@ run, on eight cores with 116 scenarios in the default suite, took 3,348 s
 (56 minutes), with a layout run beside it for its first 10 minutes and a
 netlist test for its first 20. The next, with 139 scenarios, took 1,934 s
 (32 minutes) on eight cores that it shared with two layout runs throughout.
-The latest run passed. It had 149 scenarios in the default suite and one
-listed as known failing, and took 1,563 s (26 minutes) on eight cores that it
-shared with one layout run throughout. Its suite of the default build
-simulated in 216 s and the range ends in 196 s, and the 35 mutant copies, four
-at a time, took 1,677 s of run time between them, every one killed.
+A run with 149 scenarios and one listed as known failing took 1,563 s (26
+minutes) on eight cores that it shared with one layout run throughout. The
+latest run passed. It had 151 scenarios in the default suite and none listed
+as known failing, and took 2,367 s (39 minutes) on eight cores that it shared
+with a full-build synthesis for its first 21 minutes and a netlist test for
+its first 30. Its suite of the default build simulated in 261 s and the range
+ends in 235 s, and the 35 mutant copies, four at a time, took 2,353 s of run
+time between them, every one killed.
 
 The stages below were timed one at a time on an 8-core machine that was
 shared with two layout runs and other builds (load average between 15 and
