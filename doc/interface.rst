@@ -615,7 +615,8 @@ never opens on the feedline. A window becomes null when:
   windows armed since the last timebase jump (COLLISION);
 * its readout trigger is discarded by an abort or a host stop before it leaves
   (ABORTED);
-* a timebase jump happens while it is queued (TIMEBASE).
+* a timebase jump happens while it is queued, or its MEASURE executes from the
+  jump cycle to the discard cycle (TIMEBASE).
 
 A null window keeps the cause it gets first. A window judged COLLISION when it
 is armed keeps that cause when its trigger is discarded or a jump follows, and
@@ -669,11 +670,12 @@ for one of the two cycles. Programs must expect a jump to cut a shot short
 and rerun it.
 
 The queued windows become null in the cycle of the discard, the second after
-the jump cycle, so the head leaves in that cycle and the others follow one per
-cycle. The window of a MEASURE that executes in the discard cycle is a
-TIMEBASE null window. A MEASURE that is stalled on a full window queue in that
-cycle still stalls, as a MEASURE that finds all four entries taken stalls even
-when one of them leaves. The abort then discards it, so it never executes. It
+the jump cycle, and each leaves in the first cycle in which it is at the head,
+3 cycles after its MEASURE at the earliest (see `Readout windows`_). The
+window of a MEASURE that executes in the discard cycle is a TIMEBASE null
+window. A MEASURE that is stalled on a full window queue in that cycle still
+stalls, as a MEASURE that finds all four entries taken stalls even when one of
+them leaves. The abort then discards it, so it never executes. It
 takes no shot id, arms nothing and makes no record.
 
 A window armed before the jump and not judged COLLISION whose first sample is
@@ -1099,8 +1101,8 @@ in the first cycle after the cycle in which the write of CTRL.STOP completes.
 The discarded windows become null in the second cycle after the cycle in which
 the abort or stop takes effect, because the discard reaches the window queue
 through a register. From that cycle each discarded window leaves in the first
-cycle in which it is at the head of the window queue, so a discarded head
-leaves in that cycle.
+cycle in which it is at the head of the window queue, and 3 cycles after its
+MEASURE at the earliest (see `Readout windows`_).
 
 An abort raised by an instruction records that instruction's address. A
 TIMEBASE abort and a host stop record the address of the instruction in the
@@ -1760,9 +1762,9 @@ Requests that meet
    * - An abort or host stop in the cycle in which the queue head moves to
        the output register (head time ``now + 1``)
      - The head is discarded with the rest of the queue. Its trigger never
-       reaches the port, and a readout trigger's window becomes an ABORTED
-       null window. A trigger that moved to the output register in an earlier
-       cycle still leaves, and its window is kept.
+       reaches the port, and a readout trigger's window becomes a null
+       window as under `Abort and stop`_. A trigger that moved to the output
+       register in an earlier cycle still leaves, and its window is kept.
    * - A stalled TRIG or MEASURE and the cycle stamped ``t_trig - 1``
      - It aborts LATE in that cycle, also when a queue entry frees in the same
        cycle.

@@ -226,19 +226,6 @@ and no test fails.
   sees the jump in the same cycle as this block and that each port's delay
   in `PEER_DELAY` is set to the delay of its link (interface specification,
   section Result link).
-- Three passages of the interface specification read against the rules that
-  the design and the model follow, and are not changed in this release.
-  Section Abort and stop lets a discarded head leave in the cycle in which it
-  becomes null, and section Timebase jumps lets the head leave in the discard
-  cycle, but a window leaves 3 cycles after its MEASURE at the earliest
-  (section Readout windows). A window armed in the stop cycle, in the jump
-  cycle or in the cycle after it therefore leaves later. Section Requests
-  that meet makes the window of a head trigger discarded as it would move to
-  the output register ABORTED, with no exception for a stop in the jump cycle
-  or the cycle after it, which section Null windows makes TIMEBASE. The list
-  in section Null windows gives TIMEBASE only to windows queued when a jump
-  happens, and a later paragraph adds the windows of MEASUREs up to the
-  discard cycle.
 - Times past 2^48 - 1 are not defined (interface specification, section Time
   and samples). The design compares trigger times as 49-bit sums and stores
   them in 48 bits, so a trigger scheduled across the wrap is accepted and
