@@ -1296,7 +1296,7 @@ At ``-O0`` the build took 70 s of CPU time, but the same scenario ran for
 Stage times
 ^^^^^^^^^^^
 
-Five runs of the whole of ``.ci/run`` have been timed to their end, each on
+Six runs of the whole of ``.ci/run`` have been timed to their end, each on
 a clean clone with an empty HOME. On the CI machine, with eight cores, it took
 2,131 s (36 minutes). Pinned to two cores of an 8-core machine with
 ``taskset -c 0,1``, it took 6,726 s (112 minutes), within the two hours that a
@@ -1309,13 +1309,14 @@ run, on eight cores with 116 scenarios in the default suite, took 3,348 s
 netlist test for its first 20. The next, with 139 scenarios, took 1,934 s
 (32 minutes) on eight cores that it shared with two layout runs throughout.
 A run with 149 scenarios and one listed as known failing took 1,563 s (26
-minutes) on eight cores that it shared with one layout run throughout. The
-latest run passed. It had 151 scenarios in the default suite and none listed
-as known failing, and took 2,367 s (39 minutes) on eight cores that it shared
-with a full-build synthesis for its first 21 minutes and a netlist test for
-its first 30. Its suite of the default build simulated in 261 s and the range
-ends in 235 s, and the 35 mutant copies, four at a time, took 2,353 s of run
-time between them, every one killed.
+minutes) on eight cores that it shared with one layout run throughout. A run
+with 151 scenarios and none listed as known failing took 2,367 s (39 minutes)
+on eight cores that it shared with a full-build synthesis for its first 21
+minutes and a netlist test for its first 30. The latest run passed on the same
+RTL and tests. It took 2,050 s (34 minutes) on eight cores with nothing else
+running beside it. Its suite of the default build simulated in 219 s and the
+range ends in 175 s, and the 35 mutant copies, four at a time, took 2,010 s of
+run time between them, every one killed.
 
 The stages below were timed one at a time on an 8-core machine that was
 shared with two layout runs and other builds (load average between 15 and

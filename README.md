@@ -246,6 +246,5 @@ and no test fails.
   no other property in `rtl/sva/` has it.
 - `.ci/run` took 36 minutes on the eight-core CI machine, against about 30,
   and 112 minutes pinned to two cores of a shared machine, within two hours.
-  Its latest run passed in 39 minutes on eight cores that it shared with a
-  full-build synthesis and a netlist test (verification document, section
-  Stage times).
+  Its latest run passed in 34 minutes on eight cores with nothing else
+  running beside it (verification document, section Stage times).
